@@ -1,0 +1,80 @@
+"""Build and run helpers shared by every cocotb test."""
+
+import os
+from pathlib import Path
+
+from cocotb_tools.runner import get_results, get_runner
+
+REPO = Path(__file__).resolve().parent.parent
+RTL = REPO / "rtl"
+BUILD = REPO / "build" / "sim"
+
+BUILD_ARGS = [
+    "--assert",
+    "--x-assign", "unique",
+    "--x-initial", "unique",
+    "-Wno-fatal",
+    "-Wno-lint",
+    "-Wno-style",
+    "--timescale", "1ns/1ps",
+    "-O2",
+]
+
+
+def rtl_files(*names):
+    """Package and common wrappers first, then the named files or folders under rtl/."""
+    files = [RTL / "cpd_pkg.sv"] + sorted((RTL / "common").glob("*.sv"))
+    for name in names:
+        path = RTL / name
+        if path.is_dir():
+            files += sorted(path.glob("*.sv"))
+        else:
+            files.append(path)
+    unique = []
+    for f in files:
+        if f not in unique:
+            unique.append(f)
+    return unique
+
+
+def filelist(path):
+    """Source files named in a .f list, relative to the repository root."""
+    files = []
+    for line in (REPO / path).read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if not line or line.startswith("+") or line.startswith("-"):
+            continue
+        files.append(REPO / line)
+    return files
+
+
+def run(toplevel, sources, test_module, name, n=1, seed=1, testcase=None,
+        extra_build_args=(), plusargs=(), test_dir=None, extra_env=None):
+    """Build with Verilator under build/sim/NAME and run TEST_MODULE; fail on any failed or missing test."""
+    build_dir = BUILD / name
+    runner = get_runner("verilator")
+    runner.build(
+        sources=[str(s) for s in sources],
+        hdl_toplevel=toplevel,
+        build_dir=build_dir,
+        defines={"CPD_N": n},
+        build_args=BUILD_ARGS + list(extra_build_args),
+        always=True,
+    )
+    env = {"CPD_N": str(n)}
+    if extra_env:
+        env.update(extra_env)
+    results = runner.test(
+        test_module=test_module,
+        hdl_toplevel=toplevel,
+        testcase=testcase,
+        seed=seed,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"] + list(plusargs),
+        build_dir=build_dir,
+        test_dir=test_dir or Path(os.getcwd()),
+        extra_env=env,
+        results_xml=str(build_dir / "results.xml"),
+    )
+    total, failed = get_results(results)
+    assert total > 0, f"{name}: no test ran"
+    assert failed == 0, f"{name}: {failed} of {total} failed"

@@ -1,0 +1,48 @@
+module cpd_ram_1r1w #(
+  parameter int unsigned WIDTH = 8,
+  parameter int unsigned DEPTH = 64,
+  parameter int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+  input  logic              clk,
+  input  logic              we_i,
+  input  logic [ADDR_W-1:0] waddr_i,
+  input  logic [WIDTH-1:0]  wdata_i,
+  input  logic              re_i,
+  input  logic [ADDR_W-1:0] raddr_i,
+  output logic [WIDTH-1:0]  rdata_o
+);
+
+  // one array for both mappings; the synthesis flow swaps in a fakeregfile tile above 4,096 bits
+  logic [WIDTH-1:0] mem [DEPTH];
+  logic [WIDTH-1:0] rdata_q;
+
+  always_ff @(posedge clk) begin
+    if (we_i) begin
+      mem[waddr_i] <= wdata_i;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (re_i) begin
+`ifndef SYNTHESIS
+      // a read of the word being written returns garbage, so nothing can rely on it
+      if (we_i && (waddr_i == raddr_i)) begin
+        rdata_q <= WIDTH'({$urandom, $urandom, $urandom, $urandom});
+      end else begin
+        rdata_q <= mem[raddr_i];
+      end
+`else
+      rdata_q <= mem[raddr_i];
+`endif
+    end
+  end
+
+  assign rdata_o = rdata_q;
+
+`ifndef SYNTHESIS
+  a_waddr_range: assert property (@(posedge clk) we_i |-> (int'(waddr_i) < int'(DEPTH)));
+  a_raddr_range: assert property (@(posedge clk) re_i |-> (int'(raddr_i) < int'(DEPTH)));
+  a_we_known: assert property (@(posedge clk) !$isunknown(we_i) && !$isunknown(re_i));
+`endif
+
+endmodule

@@ -1,0 +1,40 @@
+module cpd_ram_1r1w_2clk #(
+  parameter int unsigned WIDTH = 8,
+  parameter int unsigned DEPTH = 64,
+  parameter int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+  input  logic              wclk,
+  input  logic              we_i,
+  input  logic [ADDR_W-1:0] waddr_i,
+  input  logic [WIDTH-1:0]  wdata_i,
+  input  logic              rclk,
+  input  logic              re_i,
+  input  logic [ADDR_W-1:0] raddr_i,
+  output logic [WIDTH-1:0]  rdata_o
+);
+
+  logic [WIDTH-1:0] mem [DEPTH];
+  logic [WIDTH-1:0] rdata_q;
+
+  always_ff @(posedge wclk) begin
+    if (we_i) begin
+      mem[waddr_i] <= wdata_i;
+    end
+  end
+
+  always_ff @(posedge rclk) begin
+    if (re_i) begin
+      rdata_q <= mem[raddr_i];
+    end
+  end
+
+  assign rdata_o = rdata_q;
+
+`ifndef SYNTHESIS
+  a_waddr_range: assert property (@(posedge wclk) we_i |-> (int'(waddr_i) < int'(DEPTH)));
+  a_raddr_range: assert property (@(posedge rclk) re_i |-> (int'(raddr_i) < int'(DEPTH)));
+  a_we_known: assert property (@(posedge wclk) !$isunknown(we_i));
+  a_re_known: assert property (@(posedge rclk) !$isunknown(re_i));
+`endif
+
+endmodule

@@ -1,0 +1,536 @@
+`ifndef CPD_N
+`define CPD_N 1
+`endif
+
+package cpd_pkg;
+
+  // build size
+  localparam int unsigned N = `CPD_N;
+
+  // frame geometry
+  localparam int unsigned ROWS = 9;
+  localparam int unsigned STM1_COLS = 270;
+  localparam int unsigned COLS = STM1_COLS * N;
+  localparam int unsigned SOH_COLS = 9 * N;
+  localparam int unsigned FRAME_CYCLES = ROWS * COLS;
+  localparam int unsigned VC4_COLS = 261;
+  localparam int unsigned TU12_PER_VC4 = 63;
+  localparam int unsigned E1S = TU12_PER_VC4 * N;
+  localparam int unsigned TU12_BYTES = 144;
+  localparam int unsigned VC12_BYTES = 140;
+  localparam int unsigned HUNT_BYTES = (3 * N < 8) ? 3 * N : 8;
+  localparam int unsigned FRAMES_PER_SECOND = 8000;
+
+  // field widths
+  localparam int unsigned ROW_W = 4;
+  localparam int unsigned COL_W = $clog2(COLS);
+  localparam int unsigned SLOT_W = (N > 1) ? $clog2(N) : 1;
+  localparam int unsigned E1_W = $clog2(E1S);
+  localparam int unsigned VC4_COL_W = 9;
+  localparam int unsigned MFI_W = 8;
+  localparam int unsigned PTR_W = 10;
+  localparam int unsigned TU_PTR_W = 8;
+  localparam int unsigned TTB_W = 16;
+  localparam int unsigned STAMP_W = 16;
+  localparam int unsigned FRAME_W = 16;
+  localparam int unsigned REG_ADDR_W = 16;
+  localparam int unsigned REG_DATA_W = 32;
+  localparam int unsigned TBL_INDEX_W = 16;
+
+  // tributary time base, in sixteenths of an E1 unit interval
+  localparam int unsigned TTB_MOD = 1215;
+  localparam int unsigned TTB_STEP = 2048 / N;
+  localparam int unsigned TTB_PER_FRAME = 4096;
+  localparam int unsigned EGRESS_LEAD = 512;
+  localparam int unsigned EGRESS_WINDOW = 128;
+
+  // section overhead columns, zero-based; M1 is S(9,6,1) at STM-1 and S(9,6,3) at STM-16
+  localparam int unsigned COL_A2 = 3 * N;
+  localparam int unsigned COL_J0 = 6 * N;
+  localparam int unsigned COL_M1 = (N == 1) ? 5 : 5 * N + 2;
+
+  // fixed pointer of every add VC-4, which puts J1 at row 0 of the first payload column
+  localparam int unsigned ADD_AU4_PTR = 522;
+
+  // byte values
+  localparam logic [7:0] A1_BYTE = 8'hF6;
+  localparam logic [7:0] A2_BYTE = 8'h28;
+  localparam logic [7:0] FIXED_STUFF = 8'h00;
+  localparam logic [7:0] H1_CONCAT = 8'h93;
+  localparam logic [7:0] H2_CONCAT = 8'hFF;
+  localparam logic [7:0] H1_FIXED_Y = 8'h9B;
+  localparam logic [7:0] H2_FIXED_ONES = 8'hFF;
+  localparam logic [7:0] C2_TUG = 8'h02;
+  localparam logic [7:0] C2_UNEQ = 8'h00;
+  localparam logic [2:0] V5_LABEL_ASYNC = 3'b010;
+  localparam logic [2:0] V5_LABEL_UNEQ = 3'b000;
+  localparam logic [3:0] NDF_ENABLE = 4'b1001;
+  localparam logic [3:0] NDF_NORMAL = 4'b0110;
+
+  // cross-domain and pipeline constants
+  localparam int unsigned MAP_LAT = 16;
+  localparam int unsigned POHGEN_LAT = 4;
+  localparam int unsigned HOPP_TX_LAT = 12;
+  localparam int unsigned POHMON_LAT = 4;
+  localparam int unsigned XC_LAT = N + 2;
+  localparam int unsigned ADD_PATH_LAT = MAP_LAT + POHGEN_LAT;
+  localparam int unsigned LINE_PATH_LAT = HOPP_TX_LAT + POHMON_LAT;
+  localparam int unsigned XC_IN_LAT = (ADD_PATH_LAT > LINE_PATH_LAT) ? ADD_PATH_LAT : LINE_PATH_LAT;
+  localparam int unsigned SNCP_LAT = 8;
+  localparam int unsigned ADD_LOOKUP_LAT = 2;
+  localparam int unsigned LO_STS_LAT = 1;
+
+  // scalar types
+  typedef logic [7:0] byte_t;
+  typedef logic [ROW_W-1:0] row_t;
+  typedef logic [COL_W-1:0] col_t;
+  typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [E1_W-1:0] e1_t;
+  typedef logic [E1_W-1:0] tpos_t;
+  typedef logic [VC4_COL_W-1:0] vc4_col_t;
+  typedef logic [MFI_W-1:0] mfi_t;
+  typedef logic [TTB_W-1:0] ttb_t;
+  typedef logic [STAMP_W-1:0] stamp_t;
+  typedef logic [PTR_W-1:0] au_ptr_t;
+  typedef logic [TU_PTR_W-1:0] tu_ptr_t;
+
+  // line position of one byte, slot = column mod N
+  typedef struct packed {
+    logic  fs;
+    row_t  row;
+    col_t  col;
+    slot_t slot;
+  } cpd_pos_t;
+
+  // transmit timing, from the tx timing generator
+  typedef struct packed {
+    cpd_pos_t             pos;
+    logic [1:0]           mf;
+    logic [FRAME_W-1:0]   frame;
+    logic                 sec;
+    ttb_t                 ttb;
+    logic                 ttb_tick;
+    e1_t                  trib_slot;
+  } cpd_tx_time_t;
+
+  // per-slot side band of the transmit-domain streams
+  typedef struct packed {
+    logic       au_ais;
+    logic       squelch;
+    logic       renew;
+    logic       mf_valid;
+    logic [1:0] mf;
+    vc4_col_t   vc4_col;
+    row_t       vc4_row;
+  } cpd_side_t;
+
+  // one transmit-domain byte
+  typedef struct packed {
+    cpd_pos_t  pos;
+    logic      soh;
+    logic      hptr;
+    logic      pl;
+    logic      j1;
+    byte_t     data;
+    cpd_side_t side;
+  } cpd_tx_beat_t;
+
+  // one receive-domain byte after alignment
+  typedef struct packed {
+    logic     valid;
+    cpd_pos_t pos;
+    byte_t    scr;
+    byte_t    data;
+  } cpd_rx_beat_t;
+
+  // one VC-12 byte from a low-order lane
+  typedef struct packed {
+    logic    valid;
+    tpos_t   pos;
+    mfi_t    mfi;
+    byte_t   data;
+    logic    inc;
+    logic    dec;
+    logic    ndf;
+    tu_ptr_t ptr;
+  } cpd_vc12_beat_t;
+
+  // TU-12 address, zero-based internally (registers show K, L, M from 1)
+  typedef struct packed {
+    slot_t      slot;
+    logic [1:0] k;
+    logic [2:0] l;
+    logic [1:0] m;
+  } cpd_tu12_addr_t;
+
+  // decode of one VC-4 column
+  typedef struct packed {
+    logic       poh;
+    logic       stuff;
+    logic       tu;
+    logic [1:0] k;
+    logic [2:0] l;
+    logic [1:0] m;
+    logic [1:0] tucol;
+  } cpd_vc4_col_info_t;
+
+  function automatic tpos_t tu12_pos(cpd_tu12_addr_t a);
+    return tpos_t'(int'(a.slot) * 63 + int'(a.k) * 21 + int'(a.l) * 3 + int'(a.m));
+  endfunction
+
+  function automatic cpd_vc4_col_info_t vc4_col_info(int unsigned c);
+    cpd_vc4_col_info_t info;
+    int unsigned kk;
+    int unsigned t;
+    int unsigned g;
+    info = '0;
+    if (c == 0) begin
+      info.poh = 1'b1;
+    end else if (c < 3) begin
+      info.stuff = 1'b1;
+    end else begin
+      kk = c - 3;
+      t  = kk / 3;
+      info.k = 2'(kk % 3);
+      if (t < 2) begin
+        info.stuff = 1'b1;
+      end else begin
+        g          = (t - 2) / 7;
+        info.tu    = 1'b1;
+        info.l     = 3'((t - 2) % 7);
+        info.m     = 2'(g % 3);
+        info.tucol = 2'(g / 3);
+      end
+    end
+    return info;
+  endfunction
+
+  typedef cpd_vc4_col_info_t [VC4_COLS-1:0] cpd_vc4_map_t;
+
+  function automatic cpd_vc4_map_t vc4_map_build();
+    cpd_vc4_map_t map;
+    for (int unsigned c = 0; c < VC4_COLS; c++) map[c] = vc4_col_info(c);
+    return map;
+  endfunction
+
+  // constant column table, index with a VC-4 column label
+  localparam cpd_vc4_map_t VC4_MAP = vc4_map_build();
+
+  // line receive status, receive domain, quasi-static levels
+  typedef struct packed {
+    logic los;
+    logic oof;
+    logic lof;
+    logic ms_ais;
+    logic ms_rdi;
+    logic b2_exc;
+    logic b2_deg;
+    logic j0_tim;
+  } cpd_line_sts_t;
+
+  // once-per-frame report from a receive domain to the transmit domain
+  typedef struct packed {
+    logic [3:0]         b1_err;
+    logic [9:0]         b2_err;
+    logic [9:0]         m1_rei;
+    logic [7:0]         k1;
+    logic [7:0]         k2;
+    logic               k_change;
+    logic [3:0]         s1;
+    logic               s1_change;
+    logic               j0_change;
+    logic [N-1:0]       ptr_inc;
+    logic [N-1:0]       ptr_dec;
+    logic [N-1:0]       ptr_ndf;
+  } cpd_rx_report_t;
+
+  // AU-4 interpreter state per slot, receive domain
+  typedef enum logic [1:0] {
+    AU_NORM = 2'd0,
+    AU_AIS  = 2'd1,
+    AU_LOP  = 2'd2
+  } cpd_au_state_e;
+
+  // high-order path status per slot, from a POH monitor
+  typedef struct packed {
+    logic       ais;
+    logic       lop;
+    logic       tim;
+    logic       uneq;
+    logic       plm;
+    logic       rdi;
+    logic       lom;
+    logic       concat;
+  } cpd_ho_sts_t;
+
+  // per-frame high-order counts per slot
+  typedef struct packed {
+    logic [3:0] b3_err;
+    logic [3:0] g1_rei;
+  } cpd_ho_cnt_t;
+
+  // low-order path status per position, read by the SNCP selector
+  typedef struct packed {
+    logic ais;
+    logic lop;
+    logic uneq;
+    logic tim;
+    logic plm;
+    logic exc;
+    logic deg;
+    logic rdi;
+  } cpd_lo_sts_t;
+
+  // published per-position low-order counts, read by the mapper for V5 REI and RDI
+  typedef struct packed {
+    logic [7:0] bip_cnt;
+    logic       rdi;
+    logic       rfi;
+  } cpd_lo_pub_t;
+
+  // per-E1 selection, from the SNCP selector to the desynchronizer
+  typedef struct packed {
+    logic  valid;
+    e1_t   e1;
+    tpos_t pos_a;
+    tpos_t pos_b;
+    logic  sel_b;
+    logic  switched;
+    logic  squelch;
+  } cpd_sncp_sel_t;
+
+  // add inverse table lookup, from the mapper to the VC-12 cross-connect
+  typedef struct packed {
+    logic  valid;
+    tpos_t pos;
+  } cpd_add_lookup_req_t;
+
+  typedef struct packed {
+    logic equipped;
+    e1_t  e1;
+  } cpd_add_lookup_rsp_t;
+
+  // VC-4 cross-connect source of one output slot
+  typedef enum logic [2:0] {
+    XC_UNEQ = 3'd0,
+    XC_WEST = 3'd1,
+    XC_EAST = 3'd2,
+    XC_ADD  = 3'd3,
+    XC_MSP  = 3'd4
+  } cpd_xc_src_e;
+
+  typedef struct packed {
+    cpd_xc_src_e src;
+    slot_t       slot;
+  } cpd_xc_map_t;
+
+  // MSP host commands, highest priority first
+  typedef enum logic [2:0] {
+    MSP_CLEAR     = 3'd0,
+    MSP_LOCKOUT   = 3'd1,
+    MSP_FORCED_P  = 3'd2,
+    MSP_FORCED_W  = 3'd3,
+    MSP_MANUAL_P  = 3'd4,
+    MSP_MANUAL_W  = 3'd5
+  } cpd_msp_cmd_e;
+
+  // register and table access from the host to a unit
+  typedef struct packed {
+    logic                   valid;
+    logic                   write;
+    logic [3:0]             tbl;
+    logic [TBL_INDEX_W-1:0] index;
+    logic [REG_DATA_W-1:0]  wdata;
+  } cpd_reg_req_t;
+
+  typedef struct packed {
+    logic                  ready;
+    logic                  err;
+    logic [REG_DATA_W-1:0] rdata;
+  } cpd_reg_rsp_t;
+
+  // table numbers on the indirect access port
+  typedef enum logic [3:0] {
+    TBL_VC12_XC   = 4'd0,
+    TBL_SNCP_CMD  = 4'd1,
+    TBL_J2_TX     = 4'd2,
+    TBL_J2_EXP    = 4'd3,
+    TBL_LO_STS_A  = 4'd4,
+    TBL_LO_STS_B  = 4'd5,
+    TBL_J1_TX     = 4'd6,
+    TBL_J1_EXP    = 4'd7,
+    TBL_J0_RX     = 4'd9,
+    TBL_DESYNC    = 4'd10,
+    TBL_MAPPER    = 4'd11,
+    TBL_COUNTERS  = 4'd12,
+    TBL_HO_STS    = 4'd13
+  } cpd_tbl_e;
+
+  // framer settings
+  typedef struct packed {
+    logic [3:0] oof_bad;
+    logic [3:0] if_good;
+    logic [7:0] lof_set;
+    logic [7:0] lof_clr;
+    logic [7:0] los_bits;
+  } cpd_cfg_framer_t;
+
+  // receive section settings
+  typedef struct packed {
+    logic [9:0] b2_exc_thr;
+    logic [9:0] b2_deg_thr;
+    logic [3:0] b2_window;
+    logic       j0_tim_en;
+  } cpd_cfg_rxsoh_t;
+
+  // transmit section settings, per port
+  typedef struct packed {
+    logic       force_ms_ais;
+    logic       force_ms_rdi;
+    logic       auto_ms_rdi;
+    logic [7:0] k1;
+    logic [4:0] k2;
+    logic [3:0] s1;
+    logic [7:0] e1;
+    logic [7:0] e2;
+    logic [7:0] f1;
+    logic       b1_inv;
+    logic       b2_inv;
+    logic [15:0][7:0] j0;
+  } cpd_cfg_txport_t;
+
+  // receive section settings, per line
+  typedef struct packed {
+    logic [15:0][7:0] j0_exp;
+  } cpd_cfg_rxline_t;
+
+  // high-order path settings
+  typedef struct packed {
+    logic [7:0] c2_tx;
+    logic [7:0] c2_exp;
+    logic       tim_en;
+    logic       ais_on_tim;
+    logic       ais_on_uneq;
+    logic       j1_len64;
+    logic [N-1:0] b3_inv;
+  } cpd_cfg_ho_t;
+
+  // MSP selector settings
+  typedef struct packed {
+    logic         enable;
+    logic         work_east;
+    logic         revertive;
+    logic [15:0]  wtr_frames;
+    cpd_msp_cmd_e cmd;
+  } cpd_cfg_msp_t;
+
+  // low-order path settings
+  typedef struct packed {
+    logic [2:0] v5_label_exp;
+    logic       tim_en;
+    logic       ais_on_tim;
+    logic       ais_on_uneq;
+    logic [7:0] exc_thr;
+    logic [7:0] deg_thr;
+  } cpd_cfg_lo_t;
+
+  // SNCP settings
+  typedef struct packed {
+    logic [7:0]  holdoff_frames;
+    logic [15:0] wtr_frames;
+    logic        revertive;
+    logic        sd_enable;
+    logic        tim_sf;
+  } cpd_cfg_sncp_t;
+
+  // desynchronizer and mapper settings
+  typedef struct packed {
+    logic [2:0] leak_rate;
+    logic [7:0] acq_frames;
+    logic [3:0] kp_shift;
+    logic [3:0] ki_shift;
+    logic [3:0] acq_kp_shift;
+    logic [3:0] acq_ki_shift;
+  } cpd_cfg_desync_t;
+
+  typedef struct packed {
+    logic [7:0] loss_visits;
+  } cpd_cfg_mapper_t;
+
+  // the one configuration struct, shadow and active copies live in the host unit
+  typedef struct packed {
+    cpd_cfg_framer_t          framer;
+    cpd_cfg_rxsoh_t           rxsoh;
+    cpd_cfg_rxline_t [1:0]    rxline;
+    cpd_cfg_txport_t [1:0]    txport;
+    cpd_cfg_ho_t              ho;
+    cpd_xc_map_t [N-1:0]      xc_tx;
+    cpd_xc_map_t [N-1:0]      xc_a;
+    cpd_xc_map_t [N-1:0]      xc_b;
+    cpd_cfg_msp_t             msp;
+    cpd_cfg_lo_t              lo;
+    cpd_cfg_sncp_t            sncp;
+    cpd_cfg_desync_t          desync;
+    cpd_cfg_mapper_t          mapper;
+  } cpd_cfg_t;
+
+  function automatic cpd_cfg_t cfg_reset_value();
+    cpd_cfg_t c;
+    c = '0;
+    c.framer.oof_bad = 4'd4;
+    c.framer.if_good = 4'd2;
+    c.framer.lof_set = 8'd24;
+    c.framer.lof_clr = 8'd24;
+    c.framer.los_bits = 8'd255;
+    c.rxsoh.b2_exc_thr = 10'd100;
+    c.rxsoh.b2_deg_thr = 10'd10;
+    c.rxsoh.b2_window = 4'd8;
+    for (int p = 0; p < 2; p++) begin
+      c.txport[p].auto_ms_rdi = 1'b1;
+      c.txport[p].s1 = 4'hF;
+    end
+    c.ho.c2_tx = C2_TUG;
+    c.ho.c2_exp = C2_TUG;
+    for (int s = 0; s < int'(N); s++) begin
+      c.xc_tx[s].src = XC_ADD;
+      c.xc_tx[s].slot = slot_t'(s);
+      c.xc_a[s].src = XC_WEST;
+      c.xc_a[s].slot = slot_t'(s);
+      c.xc_b[s].src = XC_EAST;
+      c.xc_b[s].slot = slot_t'(s);
+    end
+    c.msp.wtr_frames = 16'd40000;
+    c.lo.v5_label_exp = V5_LABEL_ASYNC;
+    c.lo.exc_thr = 8'd8;
+    c.lo.deg_thr = 8'd2;
+    c.sncp.wtr_frames = 16'd40000;
+    c.desync.leak_rate = 3'd0;
+    c.desync.acq_frames = 8'd16;
+    c.desync.kp_shift = 4'd6;
+    c.desync.ki_shift = 4'd12;
+    c.desync.acq_kp_shift = 4'd3;
+    c.desync.acq_ki_shift = 4'd8;
+    c.mapper.loss_visits = 8'd32;
+    return c;
+  endfunction
+
+  // status and events gathered at the top for the alarm tree, transmit domain
+  typedef struct packed {
+    cpd_line_sts_t [1:0]          line;
+    logic [1:0]                   rx_reset;
+    logic [1:0]                   clk_dead;
+    cpd_ho_sts_t [1:0][N-1:0]     ho;
+    logic [1:0][N-1:0]            hopp_slip;
+    logic                         msp_east;
+    logic                         msp_switch;
+    logic                         trib_seq_err;
+    logic [1:0][1:0]              dcc_ovf;
+    logic [1:0]                   lo_change;
+    logic                         sncp_switch;
+    logic                         desync_slip;
+    logic                         mapper_slip;
+  } cpd_status_t;
+
+  localparam cpd_cfg_t CFG_RESET = cfg_reset_value();
+
+endpackage

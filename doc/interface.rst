@@ -1,0 +1,243 @@
+Interface
+=========
+
+Copepod-ADM terminates two STM-N line ports (west and east) and adds and drops up to 63 x N asynchronously
+mapped E1 tributaries through the VC-4, TUG-3, TUG-2, TU-12 path of ITU-T G.707. One RTL source serves two
+builds, selected by the package parameter ``N`` through the ``CPD_N`` define.
+
+.. list-table:: Builds
+   :header-rows: 1
+
+   * - Build
+     - ``N``
+     - Line rate
+     - E1s
+     - Clocks
+     - File list
+   * - Small
+     - 1
+     - STM-1
+     - 63
+     - 19.44 MHz
+     - ``rtl/cpd_small.f``
+   * - Large
+     - 16
+     - STM-16
+     - 1,008
+     - 311.04 MHz
+     - ``rtl/cpd_large.f``
+
+Every data path carries one byte per clock. A frame is 9 rows of 270 x N columns and lasts exactly
+2,430 x N cycles. Rows and columns are counted from 0 in this document. The AU-4 slot of a line byte is its
+column modulo N.
+
+Clock domains
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Domain
+     - Clock
+     - Reset
+     - Ports on it
+   * - West receive
+     - ``rx_w_clk``
+     - ``rx_w_rst_n``
+     - ``rx_w_data``
+   * - East receive
+     - ``rx_e_clk``
+     - ``rx_e_rst_n``
+     - ``rx_e_data``
+   * - Transmit
+     - ``tx_clk``
+     - ``tx_rst_n``
+     - everything else
+
+The three clocks are plesiochronous with the same nominal frequency. Each reset is asserted asynchronously
+and released inside the block through a two-flop reset synchronizer in its own domain, so the logic leaves
+reset on the second rising edge of its clock after the reset input rises.
+
+Ports
+-----
+
+``E1_W`` is 6 in the small build and 10 in the large build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Clock
+     - Description
+   * - ``rx_w_data``, ``rx_e_data``
+     - in
+     - 8
+     - own receive clock
+     - Line bytes from the SerDes, unaligned to the frame and to byte boundaries. Bit 7 is the first bit
+       received. There is no valid strobe.
+   * - ``tx_w_data``, ``tx_e_data``
+     - out
+     - 8
+     - ``tx_clk``
+     - Scrambled STM-N bytes, bit 7 first. Both ports carry the same AU-4 payload. Their SOH differs only
+       where a port's own status does (K2 MS-RDI, M1, B1, B2).
+   * - ``trib_in_slot``
+     - in
+     - ``E1_W``
+     - ``tx_clk``
+     - E1 visited in this cycle. It must advance by one every cycle modulo 63 x N.
+   * - ``trib_in_valid``
+     - in
+     - 1
+     - ``tx_clk``
+     - The visit carries one ingress byte.
+   * - ``trib_in_data``
+     - in
+     - 8
+     - ``tx_clk``
+     - Ingress byte, bit 7 first in time.
+   * - ``trib_in_stamp``
+     - in
+     - 16
+     - ``tx_clk``
+     - Arrival instant of the byte's first bit on the tributary time base.
+   * - ``trib_out_slot``
+     - out
+     - ``E1_W``
+     - ``tx_clk``
+     - E1 visited in this cycle, advancing by one every cycle modulo 63 x N.
+   * - ``trib_out_valid``
+     - out
+     - 1
+     - ``tx_clk``
+     - The visit carries one egress byte.
+   * - ``trib_out_data``
+     - out
+     - 8
+     - ``tx_clk``
+     - Egress byte, bit 7 first in time.
+   * - ``trib_out_stamp``
+     - out
+     - 16
+     - ``tx_clk``
+     - Departure instant of the byte's first bit on the tributary time base.
+   * - ``trib_time``
+     - out
+     - 16
+     - ``tx_clk``
+     - Current value of the tributary time base.
+   * - ``dccr_w_*``, ``dccm_w_*``, ``dccr_e_*``, ``dccm_e_*``
+     - out/in
+     - 1 + 8 + 1
+     - ``tx_clk``
+     - Received DCC bytes (``valid``, ``data`` out, ``ready`` in). DCCR carries D1 to D3 and DCCM carries D4
+       to D12 of that line.
+   * - ``psel`` ... ``pslverr``
+     - in/out
+     - APB4
+     - ``tx_clk``
+     - Host port. ``paddr`` is 16 bits, byte addressed, and ``pwdata``/``prdata`` are 32 bits.
+   * - ``irq``
+     - out
+     - 1
+     - ``tx_clk``
+     - Level interrupt, the OR of every unmasked event and status bit.
+
+Tributary time base
+-------------------
+
+Both stamps are expressed in sixteenths of a nominal E1 unit interval (UI = 1/2.048 MHz) on one tributary
+time base (TTB). The block derives the TTB from ``tx_clk`` exactly. Every cycle a modulo-1215 accumulator
+adds 2048/N, and the TTB advances by the integer part of the sum divided by 1215 while the accumulator keeps
+the remainder. The TTB therefore advances by 2048/(1215 x N) per cycle, exactly 4,096 per frame, and its 16
+bits wrap every 16 frames in both builds. The accumulator and the TTB are zero when the transmit domain
+leaves reset, and ``trib_time`` shows the TTB of the current cycle. Every comparison of two stamps is a
+difference modulo 2^16.
+
+Tributary ingress
+-----------------
+
+The ingress bus visits every E1 once every 63 x N cycles. ``trib_in_slot`` must step by exactly one each
+cycle, wrapping from 63 x N - 1 to 0. A visit whose slot does not follow the previous one is counted, raises
+the sequence-error event and is ignored, and the block resynchronizes on the new value. A visit carries at
+most one byte. The byte must be offered at a visit after its last bit has arrived, and bytes of one E1 are
+offered in order.
+
+The ingress stamp of a byte is the TTB instant at which its first bit arrived on that E1's own clock. An E1
+that runs fast therefore shows stamps advancing by slightly less than 128 per byte. The block uses the stamps
+to measure store fill at sub-bit resolution. An E1 that offers no byte for a programmed number of visits is
+declared lost, and its C-12 then carries all-ones at the nominal rate.
+
+Tributary egress
+----------------
+
+The egress bus visits every E1 once every 63 x N cycles, ``trib_out_slot`` stepping by one each cycle. A
+visit carries at most one byte. The byte's stamp is the TTB instant at which its first bit must leave, and
+the byte is issued ahead of that instant by a lead of between 384 and 512 sixteenths of a UI, which is more
+than one visit period (about 106 sixteenths). Consecutive bytes of one E1 have stamps about 128 apart. The
+stamps follow the desynchronizer's own NCO, and their phase obeys the jitter targets below. While the
+selected path of an E1 is in defect, and until its store has refilled after the defect clears, the E1
+carries all-ones bytes at the nominal rate.
+
+Received DCC
+------------
+
+Each DCC output is a byte stream with a ``valid``/``ready`` handshake. A byte is transferred in a cycle in
+which both are high. ``valid`` stays high and ``data`` stays stable until the transfer. A byte that finds
+the internal FIFO full is dropped and counted, and raises the overflow event. While a receive domain is in
+reset, its two DCC outputs show no valid byte and their FIFOs are flushed.
+
+Resets
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reset alone
+     - Effect
+   * - ``rx_w_rst_n`` or ``rx_e_rst_n``
+     - That line's framer, receive SOH and pointer interpreter return to their reset state. The transmit
+       domain sees the line exactly as a line with LOS, so MS-RDI, AU-AIS on every slot sourced from it and
+       MSP SF follow. Its elastic store slots are re-centred by the read side when writes resume, and its DCC
+       outputs show no valid byte. When the domain leaves reset it loads the configuration snapshot that the
+       transmit domain currently holds.
+   * - ``tx_rst_n``
+     - Everything on ``tx_clk`` returns to its reset state, including all configuration and tables. The
+       transmit lines restart at row 0, column 0. ``pready`` stays low, the DCC outputs show no valid byte
+       and tributary ingress visits are ignored while the logic is in reset. The receive domains keep their
+       last configuration, ignore the commit toggle while the transmit reset is asserted, and take the reset
+       configuration on the first commit after it.
+
+No port accepts a transfer while the logic behind it is in reset. The first APB access may start in the
+first cycle after ``tx_rst_n`` rises and completes once the synchronized reset has released.
+
+Targets
+-------
+
+These figures are requirements of the block. The tests that measure them are listed in the README with the
+figures they measured.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Requirement
+   * - Framing
+     - A clean frame is declared within 4 frames of a clean unaligned stream at any of the 8 bit offsets.
+   * - Protection
+     - The MSP and SNCP selectors move within 1 frame of the defect being declared, and the protected E1s
+       resume error-free within 8 frames.
+   * - Pointer leak
+     - With the leak at its fastest setting, a single TU-12 pointer adjustment reaches the E1 output as
+       phase steps of at most 1/8 UI and is absorbed within 64 frames.
+   * - Jitter
+     - Without pointer activity, and with tributary offsets up to 50 ppm, output phase stays within 0.25 UI
+       peak-to-peak over any 32 frames.
+
+Registers
+---------
+
+The register map, the configuration commit and the indirect table access port are given in
+:doc:`units/host`, and the tables of each unit in the unit documents under ``doc/units``.

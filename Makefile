@@ -1,0 +1,41 @@
+SHELL := /bin/bash
+PYTHON ?= python3
+JOBS ?= $(shell nproc)
+BUILDS := small large
+export TMPDIR := /tmp
+
+.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top format
+
+all: lint elab test
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@set -e; for b in $(BUILDS); do \
+	  echo "verilator lint: $$b"; \
+	  verilator --lint-only -Wall --top-module cpd_top rtl/cpd_lint.vlt -f rtl/cpd_$$b.f; \
+	done
+
+lint-slang:
+	@set -e; for b in $(BUILDS); do \
+	  echo "slang: $$b"; \
+	  slang --quiet --top cpd_top -f rtl/cpd_$$b.f; \
+	done
+
+elab:
+	@set -e; mkdir -p build/elab; for b in $(BUILDS); do \
+	  echo "yosys elab: $$b"; \
+	  yosys -q -l build/elab/$$b.log -c syn/elab.tcl -- $$b || { tail -30 build/elab/$$b.log; exit 1; }; \
+	done
+
+test:
+	$(PYTHON) -m pytest -n $(JOBS) -q -rxXfE dv
+
+test-unit:
+	$(PYTHON) -m pytest -n $(JOBS) -q -rxXfE dv/unit
+
+test-top:
+	$(PYTHON) -m pytest -n $(JOBS) -q -rxXfE dv/tests
+
+format:
+	verible-verilog-format --inplace $$(find rtl dv -name '*.sv')

@@ -1,0 +1,789 @@
+Performance and host unit
+=========================
+
+The host unit (``cpd_host``) is the APB4 slave of the block. It holds the configuration struct in a shadow
+and an active copy, commits it at a transmit frame start, routes indirect table accesses to the units that
+own the tables, accumulates the one-second performance counters, runs the alarm tree that drives ``irq``,
+and holds the transmit DCC FIFOs. It runs on ``tx_clk`` and is reset by the synchronized ``tx_rst_n``. The
+module ``cpd_cfg_cdc`` carries the committed configuration into each receive domain.
+
+APB access
+----------
+
+Addresses are byte addresses of 32-bit registers. ``paddr[1:0]`` must be zero. ``pstrb`` and ``pprot`` are
+ignored, so every write updates the whole register. Every access has exactly one wait state: ``pready`` is
+low in the first cycle of the access phase and high in the second, unless stated otherwise below. ``pready``
+is held low while the unit is in reset, so an access started in the first cycle after ``tx_rst_n`` rises
+completes once the synchronized reset has released.
+
+``pslverr`` is asserted with ``pready`` for an access that is refused. A refused access changes nothing. The
+refusals are:
+
+* an address that is not in the map below, including a configuration register of a slot at or above ``N``;
+* a write to a read-only register or a read of a write-only register;
+* a write to a configuration register or to ``COMMIT`` while a commit is pending;
+* a write to ``TBL_CTRL``, ``TBL_INDEX`` or ``TBL_WDATA`` while a table access is busy;
+* a read of ``TBL_RDATA`` when the last table access was refused;
+* a write to a DCC data register whose FIFO is full.
+
+Unused bits read as zero and are ignored on write.
+
+Register map
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 8 58
+
+   * - Offset
+     - Name
+     - Access
+     - Contents
+   * - 0x0000
+     - ``ID``
+     - RO
+     - Fixed identification 0x43504441
+   * - 0x0004
+     - ``BUILD``
+     - RO
+     - ``N`` in bits 7:0, number of E1s (63 x ``N``) in bits 25:16
+   * - 0x0008
+     - ``SCRATCH``
+     - RW
+     - Free for software, reset 0
+   * - 0x0010
+     - ``COMMIT``
+     - RW
+     - Write bit 0 = 1 to commit. Reads pending (bit 0), frame flip pending (bit 1) and the busy bits of
+       the table owners (bits 13:8, bit 8 + table port)
+   * - 0x0014
+     - ``COMMIT_COUNT``
+     - RO
+     - Number of configuration flips since reset, bits 15:0, wrapping
+   * - 0x0020
+     - ``TBL_CTRL``
+     - RW
+     - Table number (bits 3:0), write (bit 8), go (bit 16, write only). Reads busy (bit 17), error (bit 18)
+       and done (bit 19)
+   * - 0x0024
+     - ``TBL_INDEX``
+     - RW
+     - Table index, bits 15:0
+   * - 0x0028
+     - ``TBL_WDATA``
+     - RW
+     - Data for a table write
+   * - 0x002C
+     - ``TBL_RDATA``
+     - RO
+     - Result of the last table read. The read waits while busy
+   * - 0x0040 + 16p + 8k
+     - ``DCC_TX_DATA``
+     - WO
+     - Pushes bits 7:0 into the transmit DCC FIFO of port p (0 west, 1 east), k = 0 DCCR, k = 1 DCCM
+   * - 0x0044 + 16p + 8k
+     - ``DCC_TX_LEVEL``
+     - RO
+     - Number of bytes in that FIFO, 0 to 32
+   * - 0x0100 to 0x02FC
+     - configuration
+     - RW
+     - Shadow copy of the configuration, see below
+   * - 0x0500 to 0x06FC
+     - configuration, active
+     - RO
+     - Active copy, same layout at offset + 0x0400
+   * - 0x0800
+     - ``IRQ_SUMMARY``
+     - RO
+     - One bit per alarm group, set while the group has an event that is enabled by its mask
+   * - 0x0804
+     - ``IRQ_ENABLE``
+     - RW
+     - One enable per alarm group, reset 0
+   * - 0x0810 + 16l
+     - ``LINE_STS``
+     - RO
+     - Line l status levels (0 west, 1 east)
+   * - 0x0814 + 16l
+     - ``LINE_EVT``
+     - W1C
+     - Line l events
+   * - 0x0818 + 16l
+     - ``LINE_MASK``
+     - RW
+     - Line l event mask, 1 enables, reset 0
+   * - 0x0830
+     - ``GLOBAL_STS``
+     - RO
+     - Global status levels
+   * - 0x0834
+     - ``GLOBAL_EVT``
+     - W1C
+     - Global events
+   * - 0x0838
+     - ``GLOBAL_MASK``
+     - RW
+     - Global event mask, 1 enables, reset 0
+   * - 0x0840
+     - ``HO_SUMMARY``
+     - RO
+     - Bit s = west slot s has an enabled event, bit 16 + s = east slot s
+   * - 0x0844 + 4l
+     - ``HO_MASK``
+     - RW
+     - Event mask applied to every slot of line l, bits 8:0, reset 0
+   * - 0x0900 + 64l + 4s
+     - ``HO_STS``
+     - RO
+     - High-order path status of line l, slot s
+   * - 0x0980 + 64l + 4s
+     - ``HO_EVT``
+     - W1C
+     - High-order path events of line l, slot s
+   * - 0x0C00
+     - ``CNT_STATUS``
+     - RO
+     - Completed one-second intervals since reset (bits 15:0), snapshot valid (bit 16), update running
+       (bit 17)
+
+Configuration
+-------------
+
+The configuration struct ``cpd_cfg_t`` exists twice. The host writes and reads the shadow copy at
+0x0100 to 0x02FC. The units see only the active copy, which can be read at the same offsets plus 0x0400.
+Both copies leave reset with the values in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 10 10 52
+
+   * - Offset
+     - Register
+     - Bits
+     - Reset
+     - Field
+   * - 0x0100
+     - ``FRAMER``
+     - 3:0
+     - 4
+     - ``framer.oof_bad``
+   * -
+     -
+     - 7:4
+     - 2
+     - ``framer.if_good``
+   * -
+     -
+     - 15:8
+     - 24
+     - ``framer.lof_set``
+   * -
+     -
+     - 23:16
+     - 24
+     - ``framer.lof_clr``
+   * -
+     -
+     - 31:24
+     - 255
+     - ``framer.los_bits``
+   * - 0x0104
+     - ``RXSOH_B2``
+     - 9:0
+     - 100
+     - ``rxsoh.b2_exc_thr``
+   * -
+     -
+     - 25:16
+     - 10
+     - ``rxsoh.b2_deg_thr``
+   * - 0x0108
+     - ``RXSOH_CTRL``
+     - 3:0
+     - 8
+     - ``rxsoh.b2_window``
+   * -
+     -
+     - 8
+     - 0
+     - ``rxsoh.j0_tim_en``
+   * - 0x0110 + 16l + 4w
+     - ``J0_EXP``
+     - 31:0
+     - 0
+     - ``rxline[l].j0_exp`` bytes 4w to 4w + 3, byte 4w + b in bits 8b + 7:8b
+   * - 0x0140 + 64p
+     - ``TX_CTRL``
+     - 0
+     - 0
+     - ``txport[p].force_ms_ais``
+   * -
+     -
+     - 1
+     - 0
+     - ``txport[p].force_ms_rdi``
+   * -
+     -
+     - 2
+     - 1
+     - ``txport[p].auto_ms_rdi``
+   * -
+     -
+     - 3
+     - 0
+     - ``txport[p].b1_inv``
+   * -
+     -
+     - 4
+     - 0
+     - ``txport[p].b2_inv``
+   * -
+     -
+     - 11:8
+     - 0xF
+     - ``txport[p].s1``
+   * - 0x0144 + 64p
+     - ``TX_K``
+     - 7:0
+     - 0
+     - ``txport[p].k1``
+   * -
+     -
+     - 12:8
+     - 0
+     - ``txport[p].k2`` (K2 bits 1 to 5)
+   * - 0x0148 + 64p
+     - ``TX_OW``
+     - 7:0
+     - 0
+     - ``txport[p].e1``
+   * -
+     -
+     - 15:8
+     - 0
+     - ``txport[p].f1``
+   * -
+     -
+     - 23:16
+     - 0
+     - ``txport[p].e2``
+   * - 0x0150 + 64p + 4w
+     - ``TX_J0``
+     - 31:0
+     - 0
+     - ``txport[p].j0`` bytes 4w to 4w + 3, byte 4w + b in bits 8b + 7:8b
+   * - 0x01C0
+     - ``HO_CTRL``
+     - 7:0
+     - 0x02
+     - ``ho.c2_tx``
+   * -
+     -
+     - 15:8
+     - 0x02
+     - ``ho.c2_exp``
+   * -
+     -
+     - 16
+     - 0
+     - ``ho.tim_en``
+   * -
+     -
+     - 17
+     - 0
+     - ``ho.ais_on_tim``
+   * -
+     -
+     - 18
+     - 0
+     - ``ho.ais_on_uneq``
+   * -
+     -
+     - 19
+     - 0
+     - ``ho.j1_len64``
+   * - 0x01C4
+     - ``HO_B3_INV``
+     - N-1:0
+     - 0
+     - ``ho.b3_inv``, one bit per add slot
+   * - 0x01D0
+     - ``MSP``
+     - 0
+     - 0
+     - ``msp.enable``
+   * -
+     -
+     - 1
+     - 0
+     - ``msp.work_east``
+   * -
+     -
+     - 2
+     - 0
+     - ``msp.revertive``
+   * -
+     -
+     - 6:4
+     - 0
+     - ``msp.cmd`` (0 clear, 1 lockout, 2 forced to protection, 3 forced to working, 4 manual to
+       protection, 5 manual to working)
+   * -
+     -
+     - 31:16
+     - 40000
+     - ``msp.wtr_frames``
+   * - 0x01D4
+     - ``LO``
+     - 2:0
+     - 0b010
+     - ``lo.v5_label_exp``
+   * -
+     -
+     - 4
+     - 0
+     - ``lo.tim_en``
+   * -
+     -
+     - 5
+     - 0
+     - ``lo.ais_on_tim``
+   * -
+     -
+     - 6
+     - 0
+     - ``lo.ais_on_uneq``
+   * -
+     -
+     - 15:8
+     - 8
+     - ``lo.exc_thr``
+   * -
+     -
+     - 23:16
+     - 2
+     - ``lo.deg_thr``
+   * - 0x01D8
+     - ``SNCP``
+     - 7:0
+     - 0
+     - ``sncp.holdoff_frames``
+   * -
+     -
+     - 8
+     - 0
+     - ``sncp.revertive``
+   * -
+     -
+     - 9
+     - 0
+     - ``sncp.sd_enable``
+   * -
+     -
+     - 10
+     - 0
+     - ``sncp.tim_sf``
+   * -
+     -
+     - 31:16
+     - 40000
+     - ``sncp.wtr_frames``
+   * - 0x01DC
+     - ``DESYNC``
+     - 2:0
+     - 0
+     - ``desync.leak_rate``
+   * -
+     -
+     - 15:8
+     - 16
+     - ``desync.acq_frames``
+   * -
+     -
+     - 19:16
+     - 6
+     - ``desync.kp_shift``
+   * -
+     -
+     - 23:20
+     - 12
+     - ``desync.ki_shift``
+   * -
+     -
+     - 27:24
+     - 3
+     - ``desync.acq_kp_shift``
+   * -
+     -
+     - 31:28
+     - 8
+     - ``desync.acq_ki_shift``
+   * - 0x01E0
+     - ``MAPPER``
+     - 7:0
+     - 32
+     - ``mapper.loss_visits``
+   * - 0x0200 + 4s
+     - ``XC_TX``
+     - 2:0
+     - 3 (add)
+     - ``xc_tx[s].src`` (0 unequipped, 1 west, 2 east, 3 add, 4 MSP-selected line)
+   * -
+     -
+     - 11:8
+     - s
+     - ``xc_tx[s].slot``, source slot
+   * - 0x0240 + 4s
+     - ``XC_A``
+     - 2:0, 11:8
+     - 1 (west), s
+     - ``xc_a[s]``, drop copy A, same fields
+   * - 0x0280 + 4s
+     - ``XC_B``
+     - 2:0, 11:8
+     - 2 (east), s
+     - ``xc_b[s]``, drop copy B, same fields
+
+The slot registers exist for s from 0 to ``N`` - 1. The slot field is one bit wide in the small build and
+four bits wide in the large build, and a source code above 4 is stored as written and treated by the
+cross-connect as unequipped. J0 byte 0 of a transmit port is sent in the frame whose frame counter is a
+multiple of 16.
+
+Commit
+------
+
+A write of 1 to ``COMMIT`` bit 0 is a commit. The host answers it in the same access and, in the cycle the
+access completes, pulses ``commit_o`` to the table owners and sets the pending and frame flip pending bits.
+The active copy takes the whole shadow copy on the clock edge that begins the next transmit frame, so
+``cfg_o`` shows the new values from the cycle in which ``tm_i.pos.fs`` is 1 and never changes inside a
+frame. ``COMMIT_COUNT`` increments on the same edge and the frame flip pending bit clears. The pending bit
+stays set until the flip has happened and every ``commit_busy_i`` bit is clear. It then clears and the
+commit-done event is raised.
+
+While a commit is pending, writes to the configuration registers and to ``COMMIT`` are refused. Table
+writes are not refused by the host. Their owners hold them until their own bank flip and copy-back are done,
+so a table write issued during a pending commit simply takes longer. A commit with no change in the shadow
+copy is allowed and still flips every table bank.
+
+The receive domains get the active copy as ``cfg_snap_o`` together with ``cfg_toggle_o``, which changes one
+cycle after every flip.
+
+Receive-domain copy
+~~~~~~~~~~~~~~~~~~~
+
+``cpd_cfg_cdc`` keeps each receive domain's own copy. When the domain leaves reset it waits three cycles of
+its own clock for the toggle synchronizer to settle and then loads the current snapshot at once. After
+that, a change of the synchronized toggle captures the snapshot into a staging register, and the staged copy
+is applied on the clock edge after the next receive frame start (``rx_fs``). While a synchronized copy of
+``tx_rst_n`` is asserted, and for two cycles after it releases, the toggle is ignored and the last-seen
+value follows the synchronized toggle. A transmit reset alone therefore leaves the receive configuration
+unchanged until the first commit after it, whatever the number of commits before it. A receive reset alone
+returns the receive copy to the current active configuration, also whatever the commit history.
+
+Indirect table access
+---------------------
+
+Tables, status RAMs and counters live in the units and are reached through four registers. A write is done
+by writing ``TBL_INDEX`` and ``TBL_WDATA`` and then ``TBL_CTRL`` with the table number, write = 1 and
+go = 1. A read is the same with write = 0, followed by a read of ``TBL_RDATA``. A read of ``TBL_RDATA``
+issued while busy is 1 holds ``pready`` low until the access finishes, so software can skip polling. The
+go write itself completes with the usual single wait state.
+
+Go sets busy and clears done and error. The request is held on the owning unit's port until that unit
+answers with ``ready``. Busy then clears, done is set, error takes the unit's ``err`` bit, and a read
+result is kept in ``TBL_RDATA``. A table number that no unit serves sets error and done at once, and no
+request is issued. Table writes that a unit holds during its commit copy-back keep busy set for that time.
+
+.. list-table:: Table routing
+   :header-rows: 1
+
+   * - Table
+     - Number
+     - Port
+     - Owner
+   * - ``TBL_VC12_XC``
+     - 0
+     - 0
+     - VC-12 cross-connect
+   * - ``TBL_SNCP_CMD``
+     - 1
+     - 0
+     - VC-12 cross-connect
+   * - ``TBL_J2_TX``
+     - 2
+     - 1
+     - mapper
+   * - ``TBL_J2_EXP``
+     - 3
+     - 2 if index bit 15 is 0, else 3
+     - low-order lane A or B
+   * - ``TBL_LO_STS_A``
+     - 4
+     - 2
+     - low-order lane A
+   * - ``TBL_LO_STS_B``
+     - 5
+     - 3
+     - low-order lane B
+   * - ``TBL_J1_TX``
+     - 6
+     - 4
+     - HO POH generator
+   * - ``TBL_J1_EXP``
+     - 7
+     - 4
+     - HO POH generator
+   * - ``TBL_DESYNC``
+     - 10
+     - 5
+     - desynchronizer
+   * - ``TBL_MAPPER``
+     - 11
+     - 1
+     - mapper
+   * - ``TBL_COUNTERS``
+     - 12
+     - none
+     - host counters, read only
+   * - ``TBL_HO_STS``
+     - 13
+     - 4
+     - HO POH generator
+
+The index is passed to the owner unchanged, bit 15 included. Numbers 8, 9, 14 and 15 are refused. The
+layout of each unit's tables is given in that unit's document.
+
+Performance counters
+--------------------
+
+Every counter is 32 bits and sits in a counter RAM with three banks: the snapshot of the last complete
+one-second interval, the interval in progress, and a running total since reset. They are read through
+``TBL_COUNTERS`` with the counter number in index bits 13:0 and the bank in bits 15:14 (0 snapshot,
+1 current, 2 total). Bank 3, a counter number beyond the list, and any write are refused.
+
+An interval begins at a cycle with ``tm_i.sec`` = 1 and ends before the next one. The first interval
+begins when the unit leaves reset. A contribution belongs to the interval in which its ``rpt_valid_i``,
+``ho_cnt_valid_i`` or status pulse arrives. Contributions gathered during a transmit frame are added to the
+current bank and to the total in one pass that starts at the next frame start and takes 2 x (15 + 12N) + 2
+cycles. At a second boundary that pass closes the interval, then the snapshot and current banks swap, the
+new current bank reads as zero, and ``CNT_STATUS`` increments and sets snapshot valid. A counter read that
+arrives during a pass waits for it to finish. Until the first boundary the snapshot bank reads as zero.
+
+With ``C`` = 3 + 5N counters per line, the counters are numbered as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Number
+     - Counter
+     - Added per event
+   * - lC + 0
+     - B1 errors of line l
+     - ``rpt_i[l].b1_err``
+   * - lC + 1
+     - B2 errors of line l
+     - ``rpt_i[l].b2_err``
+   * - lC + 2
+     - M1 REI of line l
+     - ``rpt_i[l].m1_rei``
+   * - lC + 3 + s
+     - AU-4 pointer increments, line l, slot s
+     - ``rpt_i[l].ptr_inc[s]``
+   * - lC + 3 + N + s
+     - AU-4 pointer decrements, line l, slot s
+     - ``rpt_i[l].ptr_dec[s]``
+   * - lC + 3 + 2N + s
+     - AU-4 NDF events, line l, slot s
+     - ``rpt_i[l].ptr_ndf[s]``
+   * - lC + 3 + 3N + s
+     - B3 errors, line l, slot s
+     - ``ho_cnt_i[l][s].b3_err``
+   * - lC + 3 + 4N + s
+     - G1 REI, line l, slot s
+     - ``ho_cnt_i[l][s].g1_rei``
+   * - 2C + lN + s
+     - HO elastic store slips, line l, slot s
+     - 1 per ``hopp_slip`` pulse
+   * - 2C + 2N + 0
+     - MSP switches
+     - 1 per pulse
+   * - 2C + 2N + 1
+     - SNCP switches
+     - 1 per pulse
+   * - 2C + 2N + 2
+     - Tributary sequence errors
+     - 1 per pulse
+   * - 2C + 2N + 3
+     - Desynchronizer slips
+     - 1 per pulse
+   * - 2C + 2N + 4
+     - Mapper slips
+     - 1 per pulse
+   * - 2C + 2N + 5 + 2l + k
+     - Received DCC overflows, line l, k = 0 DCCR, k = 1 DCCM
+     - 1 per pulse
+
+The list has 15 + 12N counters (27 in the small build, 207 in the large build).
+
+Alarm tree
+----------
+
+Each source has a status level (where it is a level) and an event bit. An event bit is set on every change
+of its level, in either direction, or on every pulse of a pulse source. It is cleared by writing 1 to it. If
+a write of 1 meets a new change in the same cycle, the bit stays set. Levels that are already 1 when the
+unit leaves reset raise their events in the first cycles after reset. A group summary bit is set while any
+event of the group is set and enabled by its mask, and ``irq`` is high while any summary bit enabled in
+``IRQ_ENABLE`` is set.
+
+.. list-table:: Alarm groups
+   :header-rows: 1
+
+   * - Summary bit
+     - Group
+     - Registers
+   * - 0
+     - West line
+     - ``LINE_*`` at 0x0810
+   * - 1
+     - East line
+     - ``LINE_*`` at 0x0820
+   * - 2
+     - West high-order paths
+     - ``HO_EVT`` at 0x0980, ``HO_MASK`` at 0x0844
+   * - 3
+     - East high-order paths
+     - ``HO_EVT`` at 0x09C0, ``HO_MASK`` at 0x0848
+   * - 4
+     - Global
+     - ``GLOBAL_*`` at 0x0830
+
+.. list-table:: Line status and event bits
+   :header-rows: 1
+
+   * - Bit
+     - Source
+     - Kind
+   * - 0
+     - LOS (includes a stopped receive clock and a receive reset)
+     - level
+   * - 1
+     - OOF
+     - level
+   * - 2
+     - LOF
+     - level
+   * - 3
+     - MS-AIS
+     - level
+   * - 4
+     - MS-RDI
+     - level
+   * - 5
+     - B2 excessive
+     - level
+   * - 6
+     - B2 degraded
+     - level
+   * - 7
+     - J0 TIM
+     - level
+   * - 8
+     - Receive domain in reset
+     - level
+   * - 9
+     - Receive clock stopped
+     - level
+   * - 16
+     - K1/K2 accepted value changed (``rpt_i[l].k_change``)
+     - pulse
+   * - 17
+     - S1 accepted value changed
+     - pulse
+   * - 18
+     - J0 accepted trace changed
+     - pulse
+   * - 19
+     - Received DCCR overflow
+     - pulse
+   * - 20
+     - Received DCCM overflow
+     - pulse
+
+Pulse sources read as 0 in ``LINE_STS``.
+
+.. list-table:: High-order path status and event bits (per line and slot)
+   :header-rows: 1
+
+   * - Bit
+     - Source
+     - Kind
+   * - 0
+     - AU-AIS
+     - level
+   * - 1
+     - AU-LOP
+     - level
+   * - 2
+     - HP-TIM
+     - level
+   * - 3
+     - HP-UNEQ
+     - level
+   * - 4
+     - HP-PLM
+     - level
+   * - 5
+     - HP-RDI
+     - level
+   * - 6
+     - LOM
+     - level
+   * - 7
+     - Concatenation indication
+     - level
+   * - 8
+     - Elastic store slip
+     - pulse
+
+.. list-table:: Global status and event bits
+   :header-rows: 1
+
+   * - Bit
+     - Source
+     - Kind
+   * - 0
+     - MSP selects east
+     - level
+   * - 8
+     - MSP switch
+     - pulse
+   * - 9
+     - SNCP switch
+     - pulse
+   * - 10
+     - Tributary sequence error
+     - pulse
+   * - 11
+     - Low-order lane A status change
+     - pulse
+   * - 12
+     - Low-order lane B status change
+     - pulse
+   * - 13
+     - Desynchronizer slip
+     - pulse
+   * - 14
+     - Mapper slip
+     - pulse
+   * - 15
+     - Commit done
+     - pulse
+
+Transmit DCC
+------------
+
+Each transmit port has a DCCR FIFO and a DCCM FIFO of 32 bytes, written through ``DCC_TX_DATA`` and read by
+the transmit SOH unit at the D byte positions (D1 to D3 from DCCR, D4 to D12 from DCCM), one byte per D
+byte in transmission order. When a FIFO is empty at a D byte, the idle byte 0x7E is sent instead. A write
+to a full FIFO is refused.

@@ -1,0 +1,109 @@
+module cpd_cfg_cdc
+  import cpd_pkg::*;
+(
+    input  logic     rx_clk,
+    input  logic     rx_rst_n,
+    input  logic     rx_fs,
+    input  logic     tx_rst_n,
+    input  cpd_cfg_t snap_i,
+    input  logic     toggle_i,
+    output cpd_cfg_t cfg_o
+);
+
+  localparam int unsigned SETTLE_CYCLES = 3;
+
+  logic           tx_rst_stage_n;
+  logic           tx_rst_seen_n;
+  logic           toggle_sync;
+  logic           toggle_seen;
+  logic     [1:0] settle;
+  logic           running;
+  logic           staged;
+  cpd_cfg_t       stage_cfg;
+  logic           capture;
+  logic           apply;
+
+  // transmit reset in this domain, stretched to four edges so the toggle synchronizer has settled on release
+  cpd_rst_sync u_tx_rst_stage (
+      .clk      (rx_clk),
+      .rst_in_n (tx_rst_n),
+      .rst_out_n(tx_rst_stage_n)
+  );
+
+  cpd_rst_sync u_tx_rst_seen (
+      .clk      (rx_clk),
+      .rst_in_n (tx_rst_stage_n),
+      .rst_out_n(tx_rst_seen_n)
+  );
+
+  cpd_sync_bits #(
+      .WIDTH(1)
+  ) u_toggle_sync (
+      .clk  (rx_clk),
+      .rst_n(rx_rst_n),
+      .d_i  (toggle_i),
+      .q_o  (toggle_sync)
+  );
+
+  assign capture = running && tx_rst_seen_n && (toggle_sync != toggle_seen);
+  assign apply   = running && staged && rx_fs && !capture;
+
+  // start-up, then staged updates applied at frame start
+  always_ff @(posedge rx_clk or negedge rx_rst_n) begin
+    if (!rx_rst_n) begin
+      settle      <= '0;
+      running     <= 1'b0;
+      toggle_seen <= 1'b0;
+      staged      <= 1'b0;
+    end else if (!running) begin
+      settle <= settle + 1'b1;
+      if (settle == 2'(SETTLE_CYCLES - 1)) begin
+        running     <= 1'b1;
+        toggle_seen <= toggle_sync;
+      end
+    end else begin
+      if (!tx_rst_seen_n || capture) begin
+        toggle_seen <= toggle_sync;
+      end
+      if (capture) begin
+        staged <= 1'b1;
+      end else if (apply) begin
+        staged <= 1'b0;
+      end
+    end
+  end
+
+  // the snapshot is held for a whole frame after the toggle, so sampling it here is safe
+  always_ff @(posedge rx_clk or negedge rx_rst_n) begin
+    if (!rx_rst_n) begin
+      stage_cfg <= CFG_RESET;
+      cfg_o     <= CFG_RESET;
+    end else begin
+      if (!running && settle == 2'(SETTLE_CYCLES - 1)) begin
+        cfg_o <= snap_i;
+      end
+      if (capture) begin
+        stage_cfg <= snap_i;
+      end
+      if (apply) begin
+        cfg_o <= stage_cfg;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_cfg_only_at_fs :
+  assert property (@(posedge rx_clk) disable iff (!rx_rst_n) running && $past(
+      running
+  ) && (cfg_o != $past(
+      cfg_o
+  )) |-> $past(
+      rx_fs
+  ));
+  a_no_capture_in_tx_reset :
+  assert property (@(posedge rx_clk) disable iff (!rx_rst_n) running && !tx_rst_seen_n |=> $stable(
+      stage_cfg
+  ));
+`endif
+
+endmodule

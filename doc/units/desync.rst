@@ -1,0 +1,246 @@
+Desynchronizer
+==============
+
+The desynchronizer (``cpd_desync``) turns the VC-12 bytes of both low-order lanes back into E1 byte streams
+on the egress half of the tributary bus. Each lane has its own destuffer, which removes the C-12 justification
+of every position and writes the E1 bits into that position's own drop store. Both copies of every path are
+therefore always live. The egress side visits every E1 once every 63 x N cycles, reads the store of the copy
+that the SNCP selector names, and runs a per-E1 NCO that decides when the next byte leaves and stamps it.
+Everything runs on ``tx_clk``. All per-position and per-E1 state is time-shared in RAM.
+
+Destuffing
+----------
+
+Each lane receives at most one VC-12 byte per cycle on ``vc12_a_i`` or ``vc12_b_i``, labelled with its
+position and its index ``mfi`` in the VC-12 multiframe. The lane keeps a state word per position and
+publishes a copy of the fields that the egress needs in a published RAM of its own.
+
+The asynchronous C-12 of ITU-T G.707 puts data in these VC-12 bytes (``mfi`` zero-based):
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``mfi``
+     - Content
+     - Data bits
+   * - 2 to 33, 37 to 68, 72 to 103, 108 to 138
+     - data
+     - 8
+   * - 36, 71
+     - C1 C2 O O O O R R
+     - 0
+   * - 106
+     - C1 C2 R R R R R S1
+     - 1 if S1 carries data, else 0
+   * - 107
+     - S2 and 7 data bits
+     - 8 if S2 carries data, else 7
+   * - all others
+     - POH and fixed stuff
+     - 0
+
+Bit 7 of a byte is first in time. C1 and C2 are bits 7 and 6 of bytes 36, 71 and 106. S1 carries data when at
+most one of the three C1 bits is 1, and S2 likewise with C2. The data bits are appended to the position's bit
+stream in order and each completed byte is written to the store.
+
+A beat restarts the position when any of the following holds: the position has not been seen since reset, its
+``mfi`` is not the successor (modulo 140) of the previous beat's, or ``tm_i.frame`` has advanced by 2 or more
+since the previous beat. A restart clears the C bit votes and the count of bytes written since the last
+restart. Data is then taken again from the next byte with ``mfi`` = 0. Bits already collected in an
+unfinished byte are kept, so the written-bit count never goes back, but the byte that they complete is not
+counted as written since the restart. The frame test catches a defect that removed whole multiframes and
+left the index sequence unbroken, because the beats of a running position are never more than a frame apart.
+
+Published fields
+~~~~~~~~~~~~~~~~
+
+Every beat rewrites the published entry of its position with the fields below, taken after the beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``W``
+     - 16
+     - Written-bit count, modulo 2^16. Completed bytes are ``W`` >> 3, and the byte in progress holds
+       ``W`` mod 8 bits.
+   * - ``R``
+     - 12, signed
+     - Gap correction of this beat, in sixteenths of a UI.
+   * - ``adj``
+     - 8
+     - TU-12 adjustment count, modulo 256. It increments on a beat with ``inc`` and decrements on a beat with
+       ``dec``.
+   * - ``cls``
+     - 1
+     - Data-next-to-V flag of the last adjustment.
+   * - ``since``
+     - 6
+     - Bytes written since the last restart, saturating at 63.
+
+For a beat with index j and TU-12 pointer p (both 0 to 139), let b be the 35-byte block of j and q = j - 35b.
+The nominal data bits of the multiframe up to and including byte j are
+``Bc = 256 b + min(256, 8 max(0, q - 1))``. The V bytes lying between V5 and byte j number
+``v = floor((p + j) / 35) - floor(p / 35)``, so byte j sits ``s = j + v`` TU-12 byte slots after V5. Then
+
+``R = 16 Bc - (((s + 1) * 1820) >> 4)``
+
+which is the deviation of the cumulative bits from a line of 64/9 bits per slot. ``16 W - R`` therefore
+rises almost evenly through the multiframe. The constant 1820 is 1024/9 in units of 1/16.
+
+``cls`` is set on a beat with ``inc`` from p - 1 (modulo 140), the pointer before the increment, and on a beat
+with ``dec`` from p. It is 1 when that pointer modulo 35 lies between 1 and 32. Those are exactly the pointers
+at which the four VC-12 bytes that cross a V byte in the adjustment are data bytes.
+
+Loop arithmetic
+---------------
+
+The egress visit of E1 e starts in the cycle in which ``sel_i`` carries e. The visit reads the E1's NCO state,
+the published entry of ``sel_i.pos_a`` in lane A and that of ``sel_i.pos_b`` in lane B. Its byte, if any,
+reaches ``trib_*_o`` exactly 10 cycles later. Every sum below is exact in the stated width. A shift right is
+arithmetic (floor). A difference written ``(a - b) mod 2^k`` is reinterpreted as a signed k-bit number where
+it is compared with a signed bound.
+
+NCO state
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``run``
+     - 1
+     - The E1 has a path. Cleared by reset.
+   * - ``ais``
+     - 1
+     - The E1 sends all-ones.
+   * - ``lane``, ``pos``
+     - 1, ``E1_W``
+     - Copy and position that the stores are read from.
+   * - ``I``
+     - 13
+     - Count of bytes read from the store, modulo 2^13. The next byte read is store byte ``I`` mod 32.
+   * - ``T``
+     - 40
+     - Departure instant of the next byte, TTB units with 24 fractional bits, modulo 2^16 in its integer part.
+   * - ``P``
+     - 32
+     - Integral period word, TTB units per byte with 24 fractional bits. Nominal is 128.0 (``0x8000_0000``).
+   * - ``acc``
+     - 20, signed
+     - Leak accumulator in 1/256 of a sixteenth of a UI, saturating at -2^19 and 2^19 - 1.
+   * - ``seen``
+     - 8
+     - Last-seen ``adj`` of the copy being read.
+   * - ``acq``
+     - 8
+     - Frames of acquisition left.
+   * - ``fbit``, ``lbit``
+     - 1, 1
+     - Last-seen frame bit and leak bit.
+
+Constants
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Value
+     - Meaning
+   * - ``CENTRE_BYTES``
+     - 13
+     - Store bytes held at the centre fill
+   * - ``FILL_CENTRE``
+     - 2176
+     - Centre fill in sixteenths (13 x 128 + 512)
+   * - ``AVAIL_MIN``, ``AVAIL_MAX``
+     - 2, 24
+     - Store bytes allowed before a slip
+   * - ``P_NOM``, ``P_MIN``, ``P_MAX``
+     - 128, 120, 136 (x 2^24)
+     - Period word limits
+   * - ``CREDIT_64``, ``CREDIT_66``
+     - 29127, 30037
+     - 64/9 UI and 66/9 UI in units of 1/256 of a sixteenth, rounded to nearest
+   * - ``LEAK_Q``
+     - 256
+     - Leak quantum, 1/16 UI
+   * - ``KP_BASE``, ``KI_BASE``
+     - 7, 16
+     - Offsets added to the configured shifts
+   * - ``EGRESS_LEAD``
+     - 512
+     - Issue lead in sixteenths
+
+Visit inputs
+~~~~~~~~~~~~
+
+``t`` is the value of ``trib_time`` 6 cycles before the visit reaches the port. The frame bit is
+``tm_i.frame[0]`` and the leak bit is bit ``leak_rate`` of an 8-bit count of half frames, both taken in the
+cycle in which ``sel_i`` carries the visit. The half-frame count is zero after reset and increments in every
+cycle in which ``tm_i.pos`` is row 0, column 0 or row 4, column 135 x N. ``y = sel_i.sel_b`` is the copy to
+read, and ``pos_y`` its position. The published entry of copy y is ``W_y``, ``R_y``, ``adj_y``, ``cls_y``
+and ``since_y``, and ``x``, ``pos_x``, ``W_x``, ``R_x`` are the same for the copy in ``lane``.
+
+A re-centre sets ``I = (W_y >> 3) - 13``, ``acc = 0``, ``seen = adj_y``, ``acq = acq_frames``, ``ais = 0``,
+``lane = y`` and ``pos = pos_y``. It is allowed only when ``since_y`` >= 13. Where a step below asks for a
+re-centre that is not allowed, it sets ``ais = 1``, ``lane = y`` and ``pos = pos_y`` instead.
+
+Steps of one visit
+~~~~~~~~~~~~~~~~~~
+
+1. Path start. If ``run`` = 0, then ``T = (t + 511) << 24``, ``P = P_NOM``, ``acc = 0``, ``run = 1``,
+   ``ais = 1``, ``lane = y`` and ``pos = pos_y``. If ``run`` = 1 and ``pos`` differs from the position that
+   ``sel_i`` now gives for copy ``lane``, the path has been reconfigured, and the same is done except that
+   ``T`` is kept.
+2. Squelch. If ``sel_i.squelch`` = 1, then ``ais = 1``, ``lane = y`` and ``pos = pos_y``.
+3. AIS exit. Otherwise, if ``ais`` = 1, a re-centre is asked for.
+4. Hand-over. Otherwise, if ``y`` differs from ``lane``, let ``D = ((16 W_y - R_y) - (16 W_x - R_x)) mod
+   2^20``, ``k = (D + 64) >> 7``, ``Iy = (I + k) mod 2^13``, ``r = D - 128 k`` (between -64 and 63) and
+   ``avail = ((W_y >> 3) - Iy) mod 2^13``. If ``avail`` lies between 2 and 24 and is at most ``since_y``,
+   then ``I = Iy``, ``acc = sat(acc + 256 r)``, ``seen = adj_y``, ``lane = y`` and ``pos = pos_y``. Otherwise
+   ``ais = 1``, ``lane = y`` and ``pos = pos_y``.
+
+If ``ais`` = 1 after these steps, the visit is an AIS visit: ``seen = adj_y``, ``acc = 0``, ``Pe = P_NOM`` and
+it continues at step 11 with the byte 0xFF. Otherwise it is a data visit:
+
+5. Credit. ``d = (adj_y - seen) mod 256``. If d = 1, ``acc = sat(acc - C)``. If d = 255, ``acc = sat(acc +
+   C)``. C is ``CREDIT_66`` when ``cls_y`` = 1 and ``CREDIT_64`` otherwise. Any other d is not credited.
+   Then ``seen = adj_y``.
+6. Slip. ``avail = ((W_y >> 3) - I) mod 2^13``. If ``avail`` < 2 or ``avail`` > 24, ``slip_o`` pulses and a
+   re-centre is asked for. If it is refused the visit becomes an AIS visit as above.
+7. Fill. ``fill = 16 ((W_y - 8 I) mod 2^16) + ((T[39:24] - t) mod 2^16)``, both terms signed.
+8. Error. ``e = ((fill - 2176) << 8) - acc``. ``E = e << 16`` (a 46-bit signed value, so ``E`` is the error
+   in TTB units with 24 fractional bits).
+9. Loop filter. If ``acq`` is not 0 the shifts are ``kp = acq_kp_shift + 7`` and ``ki = acq_ki_shift + 16``,
+   otherwise ``kp = kp_shift + 7`` and ``ki = ki_shift + 16``. ``P = clamp(P - (E >> ki), P_MIN, P_MAX)``,
+   then ``Pe = clamp(P - (E >> kp), P_MIN, P_MAX)`` with the new ``P``.
+10. Leak. If the leak bit differs from ``lbit``: when ``acc`` >= 256, ``acc = acc - 256`` and ``T = T - 2^24``;
+    when ``acc`` <= -256, ``acc = acc + 256`` and ``T = T + 2^24``.
+11. Issue. ``stamp = ((T + 2^23) >> 24) mod 2^16``. If ``(stamp - t) mod 2^16`` < 512, the visit issues one
+    byte with this stamp, ``T = T + Pe``, and on a data visit the byte is store byte ``I`` mod 32 of copy
+    ``lane`` at ``pos``, after which ``I = I + 1``.
+12. Frame and leak bits. ``lbit`` takes the leak bit. If the frame bit differs from ``fbit`` and ``acq`` is not
+    0, ``acq = acq - 1``. ``fbit`` takes the frame bit.
+
+A positive fill error means the store is fuller than its centre, so ``P`` falls and bytes leave faster. A TU-12
+increment delays the VC-12 and lowers the fill by the credited amount on average. The credit lowers ``acc`` by
+the same amount, so ``fill - acc`` does not move, and the leak then moves ``acc`` back towards zero one
+sixteenth at a time while it delays ``T`` by the same sixteenth. The output phase therefore moves in steps of
+1/16 UI, one every 2^leak_rate half frames.
+
+Issue rule
+~~~~~~~~~~
+
+Because ``Pe`` is at least 120 and the TTB advances by 106 or 107 between two visits of an E1, at most one
+byte becomes due per visit and the issue test in step 11 always finds ``(stamp - t)`` between 404 and 511.
+At the port, where ``trib_time`` has advanced by at most 11 further units, every issued byte satisfies
+
+``384 <= (trib_out_stamp - trib_time) mod 2^16 < 512``
+
+and consecutive stamps of one E1 differ by between 118 and 138.

@@ -375,6 +375,7 @@ module cpd_top
     .pub_a_i       (pub_a),
     .pub_b_addr_o  (pub_b_addr),
     .pub_b_i       (pub_b),
+    .sncp_sel_i    (sncp_sel),
     .commit_i      (commit),
     .commit_busy_o (commit_busy[UNIT_MAPPER]),
     .reg_req_i     (tbl_req[UNIT_MAPPER]),

@@ -1,0 +1,237 @@
+module cpd_mapper_tables
+  import cpd_pkg::*;
+#(
+    parameter int unsigned J2_ADDR_W = $clog2(4 * E1S),
+    parameter int unsigned STS_W = 9
+) (
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         init_i,
+    input  logic         [J2_ADDR_W-1:0] init_addr_i,
+    input  logic                         commit_i,
+    output logic                         commit_busy_o,
+    input  cpd_reg_req_t                 reg_req_i,
+    output cpd_reg_rsp_t                 reg_rsp_o,
+    input  logic                         j2_rd_en_i,
+    input  logic         [J2_ADDR_W-1:0] j2_rd_addr_i,
+    output logic         [         31:0] j2_rd_data_o,
+    input  logic                         j2_fs_i,
+    input  logic                         sts_we_i,
+    input  e1_t                          sts_addr_i,
+    input  logic         [    STS_W-1:0] sts_wdata_i
+);
+
+  localparam int unsigned J2_WORDS = 4 * E1S;
+
+  typedef enum logic [1:0] {
+    SRC_NONE,
+    SRC_J2,
+    SRC_STS
+  } rsp_src_e;
+
+  // bank flip and copy-back
+  logic                 active_q;
+  logic                 flip_pend_q;
+  logic                 copy_q;
+  logic [J2_ADDR_W-1:0] copy_addr_q;
+  logic                 copy_wr_q;
+  logic [J2_ADDR_W-1:0] copy_wr_addr_q;
+  logic                 copy_issue;
+  logic                 busy;
+  logic                 flip;
+
+  assign busy          = flip_pend_q || copy_q || copy_wr_q;
+  assign flip          = j2_fs_i && flip_pend_q && !copy_q && !copy_wr_q && !init_i;
+  assign copy_issue    = copy_q && !j2_rd_en_i;
+
+  assign commit_busy_o = commit_i || busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q       <= 1'b0;
+      flip_pend_q    <= 1'b0;
+      copy_q         <= 1'b0;
+      copy_addr_q    <= '0;
+      copy_wr_q      <= 1'b0;
+      copy_wr_addr_q <= '0;
+    end else begin
+      copy_wr_q      <= copy_issue;
+      copy_wr_addr_q <= copy_addr_q;
+      if (commit_i) flip_pend_q <= 1'b1;
+      if (flip) begin
+        active_q    <= !active_q;
+        flip_pend_q <= commit_i;
+        copy_q      <= 1'b1;
+        copy_addr_q <= '0;
+      end else if (copy_issue) begin
+        copy_addr_q <= copy_addr_q + 1'b1;
+        if (copy_addr_q == J2_ADDR_W'(J2_WORDS - 1)) copy_q <= 1'b0;
+      end
+    end
+  end
+
+  // host access, answered one cycle after it is taken
+  logic     host_go;
+  logic     host_j2;
+  logic     host_sts;
+  logic     host_err;
+  logic     ack_q;
+  logic     err_q;
+  rsp_src_e src_q;
+
+  assign host_go = reg_req_i.valid && !ack_q && !busy && !commit_i && !init_i;
+  assign host_j2 = (reg_req_i.tbl == TBL_J2_TX) && (int'(reg_req_i.index) < int'(J2_WORDS));
+  assign host_sts = (reg_req_i.tbl == TBL_MAPPER) && (int'(reg_req_i.index) < int'(E1S)) && !reg_req_i.write;
+  assign host_err = !host_j2 && !host_sts;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_q <= 1'b0;
+      err_q <= 1'b0;
+      src_q <= SRC_NONE;
+    end else begin
+      ack_q <= host_go;
+      err_q <= host_go && host_err;
+      if (host_go) begin
+        if (host_err || reg_req_i.write) begin
+          src_q <= SRC_NONE;
+        end else if (host_j2) begin
+          src_q <= SRC_J2;
+        end else begin
+          src_q <= SRC_STS;
+        end
+      end
+    end
+  end
+
+  // trace banks
+  logic                 bank_en     [2];
+  logic                 bank_we     [2];
+  logic [J2_ADDR_W-1:0] bank_addr   [2];
+  logic [         31:0] bank_wdata  [2];
+  logic [         31:0] bank_rdata  [2];
+  logic                 read_bank_q;
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      bank_en[b]    = 1'b0;
+      bank_we[b]    = 1'b0;
+      bank_addr[b]  = '0;
+      bank_wdata[b] = '0;
+      if (init_i) begin
+        bank_en[b]   = 1'b1;
+        bank_we[b]   = 1'b1;
+        bank_addr[b] = init_addr_i;
+      end else if (logic'(b) == active_q) begin
+        bank_en[b]   = j2_rd_en_i || copy_issue;
+        bank_addr[b] = j2_rd_en_i ? j2_rd_addr_i : copy_addr_q;
+      end else if (copy_wr_q) begin
+        bank_en[b]    = 1'b1;
+        bank_we[b]    = 1'b1;
+        bank_addr[b]  = copy_wr_addr_q;
+        bank_wdata[b] = bank_rdata[active_q];
+      end else begin
+        bank_en[b]    = host_go && host_j2;
+        bank_we[b]    = reg_req_i.write;
+        bank_addr[b]  = reg_req_i.index[J2_ADDR_W-1:0];
+        bank_wdata[b] = reg_req_i.wdata;
+      end
+    end
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    cpd_ram_1rw #(
+        .WIDTH(32),
+        .DEPTH(J2_WORDS)
+    ) u_j2_ram (
+        .clk    (clk),
+        .en_i   (bank_en[b]),
+        .we_i   (bank_we[b]),
+        .addr_i (bank_addr[b]),
+        .wdata_i(bank_wdata[b]),
+        .rdata_o(bank_rdata[b])
+    );
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_bank_q <= 1'b0;
+    end else begin
+      read_bank_q <= active_q;
+    end
+  end
+
+  assign j2_rd_data_o = bank_rdata[read_bank_q];
+
+  // per-E1 status, written by the builder once per multiframe
+  logic             sts_we;
+  e1_t              sts_waddr;
+  logic [STS_W-1:0] sts_wdata;
+  logic [STS_W-1:0] sts_rdata;
+  logic             sts_hit_q;
+  logic [STS_W-1:0] sts_wdata_q;
+  logic             sts_re;
+
+  assign sts_we    = init_i || sts_we_i;
+  assign sts_waddr = init_i ? e1_t'(init_addr_i >> 2) : sts_addr_i;
+  assign sts_wdata = init_i ? '0 : sts_wdata_i;
+  assign sts_re    = host_go && host_sts;
+
+  cpd_ram_1r1w #(
+      .WIDTH(STS_W),
+      .DEPTH(E1S)
+  ) u_sts_ram (
+      .clk    (clk),
+      .we_i   (sts_we),
+      .waddr_i(sts_waddr),
+      .wdata_i(sts_wdata),
+      .re_i   (sts_re),
+      .raddr_i(e1_t'(reg_req_i.index)),
+      .rdata_o(sts_rdata)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sts_hit_q   <= 1'b0;
+      sts_wdata_q <= '0;
+    end else begin
+      sts_hit_q   <= sts_re && sts_we && (sts_waddr == e1_t'(reg_req_i.index));
+      sts_wdata_q <= sts_wdata;
+    end
+  end
+
+  // response
+  logic [STS_W-1:0] sts_read;
+
+  assign sts_read = sts_hit_q ? sts_wdata_q : sts_rdata;
+
+  always_comb begin
+    reg_rsp_o       = '0;
+    reg_rsp_o.ready = ack_q;
+    reg_rsp_o.err   = err_q;
+    case (src_q)
+      SRC_J2:  reg_rsp_o.rdata = bank_rdata[!active_q];
+      SRC_STS: reg_rsp_o.rdata = REG_DATA_W'({sts_read[STS_W-1:1], 7'b0000000, sts_read[0]});
+      default: reg_rsp_o.rdata = '0;
+    endcase
+  end
+
+`ifndef SYNTHESIS
+  a_ready_needs_req :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_rsp_o.ready |-> reg_req_i.valid);
+
+  a_ready_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_rsp_o.ready |=> !reg_rsp_o.ready);
+
+  a_no_write_while_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) busy |-> !host_go);
+
+  // the builder and the copy-back never share a bank cycle, and the host never touches the active bank
+  a_active_read_only :
+  assert property (@(posedge clk) disable iff (!rst_n) !init_i |-> !bank_we[active_q]);
+
+  a_copy_ends :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(copy_q) |-> ##[1:J2_WORDS*4] !copy_q);
+`endif
+
+endmodule

@@ -1,0 +1,467 @@
+module cpd_lo_rx
+  import cpd_pkg::*;
+#(
+    parameter int unsigned LANE = 0
+) (
+    input  logic           clk,
+    /* verilator lint_off SYNCASYNCNET */
+    // the assertions sample the reset in disable iff
+    input  logic           rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input  cpd_cfg_lo_t    cfg_i,
+    input  cpd_tx_beat_t   beat_i,
+    output cpd_vc12_beat_t vc12_o,
+    input  tpos_t          sts_addr_i,
+    output cpd_lo_sts_t    sts_o,
+    input  tpos_t          pub_addr_i,
+    output cpd_lo_pub_t    pub_o,
+    input  logic           commit_i,
+    output logic           commit_busy_o,
+    input  cpd_reg_req_t   reg_req_i,
+    output cpd_reg_rsp_t   reg_rsp_o,
+    output logic           change_o
+);
+
+  localparam int unsigned EXP_DEPTH = E1S * 16;
+  localparam int unsigned EXP_W = $clog2(EXP_DEPTH);
+  localparam int unsigned HOST_W = 64;
+  localparam logic [3:0] TBL_OWN_STS = (LANE == 0) ? TBL_LO_STS_A : TBL_LO_STS_B;
+
+  function automatic slot_t slot_of(tpos_t pos);
+    slot_t slot;
+    slot = '0;
+    for (int unsigned s = 1; s < N; s++) begin
+      if (int'(pos) >= int'(s * TU12_PER_VC4)) slot = slot_t'(s);
+    end
+    return slot;
+  endfunction
+
+  // input register
+  /* verilator lint_off UNUSEDSIGNAL */
+  // j1 and hptr are not needed, the labels locate every byte
+  cpd_tx_beat_t beat_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_q <= '0;
+    end else begin
+      beat_q <= beat_i;
+    end
+  end
+
+  // reset sweep over every RAM of the lane
+  logic             init;
+  logic [EXP_W-1:0] init_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init       <= 1'b1;
+      init_count <= '0;
+    end else if (init) begin
+      init_count <= init_count + 1'b1;
+      if (init_count == EXP_W'(EXP_DEPTH - 1)) init <= 1'b0;
+    end
+  end
+
+  logic  init_state;
+  tpos_t init_addr;
+
+  assign init_state = init && (int'(init_count) < int'(E1S));
+  assign init_addr  = tpos_t'(init_count);
+
+  // per-slot AIS and squelch, with a generation count per rising edge
+  logic [N-1:0]      slot_ais;
+  logic [N-1:0][1:0] slot_gen;
+  logic              beat_ais;
+
+  assign beat_ais = beat_q.side.au_ais | beat_q.side.squelch;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_ais <= '0;
+      slot_gen <= '0;
+    end else if (!beat_q.soh) begin
+      slot_ais[beat_q.pos.slot] <= beat_ais;
+      if (beat_ais && !slot_ais[beat_q.pos.slot]) begin
+        slot_gen[beat_q.pos.slot] <= slot_gen[beat_q.pos.slot] + 1'b1;
+      end
+    end
+  end
+
+  // column decode from the labels
+  /* verilator lint_off UNUSEDSIGNAL */
+  // poh and stuff columns carry no TU-12 byte, so only tu is tested
+  cpd_vc4_col_info_t       col_info;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                    dec_tu;
+  tpos_t                   dec_pos;
+  logic              [7:0] dec_idx;
+
+  always_comb begin
+    col_info = (int'(beat_q.side.vc4_col) < int'(VC4_COLS)) ? VC4_MAP[beat_q.side.vc4_col] : '0;
+    dec_tu   = beat_q.pl && col_info.tu && beat_q.side.mf_valid && (int'(beat_q.side.vc4_row) < int'(ROWS));
+    dec_pos  = tpos_t'(int'(beat_q.pos.slot) * 63 + int'(col_info.k) * 21 + int'(col_info.l) * 3 +
+                       int'(col_info.m));
+    dec_idx = 8'(int'(beat_q.side.mf) * 36 + int'(beat_q.side.vc4_row) * 4 + int'(col_info.tucol));
+  end
+
+  logic        tu_valid;
+  tpos_t       tu_pos;
+  logic  [7:0] tu_idx;
+  byte_t       tu_data;
+  logic        tu_renew;
+  logic        tu_ais;
+  logic  [1:0] tu_gen;
+  logic        tu_fs;
+  logic        proc_fs;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tu_valid <= 1'b0;
+      tu_pos   <= '0;
+      tu_idx   <= '0;
+      tu_data  <= '0;
+      tu_renew <= 1'b0;
+      tu_ais   <= 1'b0;
+      tu_gen   <= '0;
+      tu_fs    <= 1'b0;
+      proc_fs  <= 1'b0;
+    end else begin
+      tu_valid <= dec_tu & ~init;
+      tu_pos   <= dec_pos;
+      tu_idx   <= dec_idx;
+      tu_data  <= beat_q.data;
+      tu_renew <= beat_q.side.renew;
+      tu_ais   <= beat_ais;
+      tu_gen   <= slot_gen[beat_q.pos.slot];
+      tu_fs    <= beat_q.pos.fs;
+      proc_fs  <= tu_fs;
+    end
+  end
+
+  // pointer interpreters
+  logic                exp_re;
+  logic    [EXP_W-1:0] exp_addr;
+  logic                ptr_valid;
+  tpos_t               ptr_pos;
+  byte_t               ptr_data;
+  logic                ptr_vc12;
+  mfi_t                ptr_mfi;
+  logic                ptr_inc;
+  logic                ptr_dec;
+  logic                ptr_ndf;
+  tu_ptr_t             ptr_value;
+  logic    [      1:0] ptr_state;
+  logic                ptr_ais;
+  logic                ptr_lop;
+  logic                ptr_j2;
+  logic    [      3:0] ptr_j2_idx;
+  logic                ptr_j2_early;
+
+  cpd_lo_ptr u_ptr (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .init_i        (init_state),
+      .init_addr_i   (init_addr),
+      .in_valid_i    (tu_valid),
+      .in_pos_i      (tu_pos),
+      .in_idx_i      (tu_idx),
+      .in_data_i     (tu_data),
+      .in_renew_i    (tu_renew),
+      .in_ais_i      (tu_ais),
+      .in_gen_i      (tu_gen),
+      .exp_re_o      (exp_re),
+      .exp_addr_o    (exp_addr),
+      .out_valid_o   (ptr_valid),
+      .out_pos_o     (ptr_pos),
+      .out_data_o    (ptr_data),
+      .out_vc12_o    (ptr_vc12),
+      .out_mfi_o     (ptr_mfi),
+      .out_inc_o     (ptr_inc),
+      .out_dec_o     (ptr_dec),
+      .out_ndf_o     (ptr_ndf),
+      .out_ptr_o     (ptr_value),
+      .out_state_o   (ptr_state),
+      .out_ais_o     (ptr_ais),
+      .out_lop_o     (ptr_lop),
+      .out_j2_o      (ptr_j2),
+      .out_j2_idx_o  (ptr_j2_idx),
+      .out_j2_early_o(ptr_j2_early)
+  );
+
+  // expected J2 trace, two banks, the shadow is the host side
+  typedef enum logic [1:0] {
+    HOST_IDLE = 2'd0,
+    HOST_READ = 2'd1,
+    HOST_DONE = 2'd2
+  } host_state_e;
+
+  host_state_e             host_state;
+  logic                    bank;
+  logic                    bank_read;
+  logic                    commit_pending;
+  logic                    copying;
+  logic        [EXP_W-1:0] copy_addr;
+  logic                    copy_rd;
+  logic                    copy_wr;
+  logic        [EXP_W-1:0] copy_waddr;
+  logic                    busy;
+  logic                    host_exp_en;
+  logic                    host_exp_we;
+  logic        [EXP_W-1:0] host_exp_addr;
+  byte_t                   host_exp_wdata;
+
+  logic                    exp_en          [2];
+  logic                    exp_we          [2];
+  logic        [EXP_W-1:0] exp_ram_addr    [2];
+  byte_t                   exp_wdata       [2];
+  byte_t                   exp_rdata       [2];
+
+  logic                    copy_reads_done;
+
+  assign copy_reads_done = copy_addr == EXP_W'(EXP_DEPTH);
+  assign copy_rd = copying & ~exp_re & ~copy_reads_done;
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      if (init) begin
+        exp_en[b]       = 1'b1;
+        exp_we[b]       = 1'b1;
+        exp_ram_addr[b] = init_count;
+        exp_wdata[b]    = '0;
+      end else if (b == int'(bank)) begin
+        exp_en[b]       = exp_re | copy_rd;
+        exp_we[b]       = 1'b0;
+        exp_ram_addr[b] = exp_re ? exp_addr : copy_addr;
+        exp_wdata[b]    = '0;
+      end else begin
+        exp_en[b]       = host_exp_en | copy_wr;
+        exp_we[b]       = copy_wr | host_exp_we;
+        exp_ram_addr[b] = copy_wr ? copy_waddr : host_exp_addr;
+        exp_wdata[b]    = copy_wr ? exp_rdata[bank] : host_exp_wdata;
+      end
+    end
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_exp
+    cpd_ram_1rw #(
+        .WIDTH(8),
+        .DEPTH(EXP_DEPTH)
+    ) u_exp_ram (
+        .clk    (clk),
+        .en_i   (exp_en[b]),
+        .we_i   (exp_we[b]),
+        .addr_i (exp_ram_addr[b]),
+        .wdata_i(exp_wdata[b]),
+        .rdata_o(exp_rdata[b])
+    );
+  end
+
+  // bank flip at this lane's own frame start, then copy back
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank           <= 1'b0;
+      bank_read      <= 1'b0;
+      commit_pending <= 1'b0;
+      copying        <= 1'b0;
+      copy_addr      <= '0;
+      copy_wr        <= 1'b0;
+      copy_waddr     <= '0;
+    end else begin
+      bank_read  <= bank;
+      copy_wr    <= copy_rd;
+      copy_waddr <= copy_addr;
+      if (commit_i) commit_pending <= 1'b1;
+      if (commit_pending && proc_fs && !copying && !init) begin
+        bank           <= ~bank;
+        commit_pending <= commit_i;
+        copying        <= 1'b1;
+        copy_addr      <= '0;
+      end else if (copying) begin
+        if (copy_rd) copy_addr <= copy_addr + 1'b1;
+        if (copy_reads_done && !copy_wr) copying <= 1'b0;
+      end
+    end
+  end
+
+  assign busy = init | commit_i | commit_pending | copying;
+  assign commit_busy_o = busy;
+
+  // host table access
+  tpos_t                     host_pos;
+  logic                      host_re;
+  logic         [HOST_W-1:0] host_rdata;
+  logic                      host_word;
+  logic                      host_sts_read;
+  logic                      host_slot_ais;
+  cpd_reg_rsp_t              rsp;
+  logic                      req_exp;
+  logic                      req_sts;
+  logic         [      14:0] req_exp_index;
+
+  assign req_exp       = reg_req_i.tbl == TBL_J2_EXP;
+  assign req_sts       = reg_req_i.tbl == TBL_OWN_STS;
+  assign req_exp_index = reg_req_i.index[14:0];
+  assign host_pos      = tpos_t'(reg_req_i.index >> 1);
+
+  always_comb begin
+    host_exp_en    = 1'b0;
+    host_exp_we    = 1'b0;
+    host_exp_addr  = EXP_W'(req_exp_index);
+    host_exp_wdata = reg_req_i.wdata[7:0];
+    host_re        = 1'b0;
+    if (host_state == HOST_IDLE && reg_req_i.valid) begin
+      if (req_exp && !busy && int'(req_exp_index) < int'(EXP_DEPTH)) begin
+        host_exp_en = 1'b1;
+        host_exp_we = reg_req_i.write;
+      end
+      if (req_sts && !reg_req_i.write && int'(host_pos) < int'(E1S)) begin
+        host_re = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_state    <= HOST_IDLE;
+      rsp           <= '0;
+      host_word     <= 1'b0;
+      host_sts_read <= 1'b0;
+      host_slot_ais <= 1'b0;
+    end else begin
+      unique case (host_state)
+        HOST_IDLE: begin
+          rsp <= '0;
+          if (reg_req_i.valid) begin
+            host_word     <= reg_req_i.index[0];
+            host_sts_read <= req_sts;
+            host_slot_ais <= slot_ais[slot_of(host_pos)];
+            if (req_exp) begin
+              if (int'(req_exp_index) >= int'(EXP_DEPTH)) begin
+                rsp.err    <= 1'b1;
+                host_state <= HOST_DONE;
+              end else if (!busy) begin
+                host_state <= reg_req_i.write ? HOST_DONE : HOST_READ;
+              end
+            end else if (req_sts && !reg_req_i.write && int'(host_pos) < int'(E1S)) begin
+              host_state <= HOST_READ;
+            end else begin
+              rsp.err    <= 1'b1;
+              host_state <= HOST_DONE;
+            end
+          end
+        end
+
+        HOST_READ: begin
+          if (host_sts_read) begin
+            rsp.rdata <= host_word ? host_rdata[63:32] :
+                         (host_rdata[31:0] | (REG_DATA_W'(host_slot_ais) << 7));
+          end else begin
+            rsp.rdata <= REG_DATA_W'(exp_rdata[~bank]);
+          end
+          host_state <= HOST_DONE;
+        end
+
+        default: begin
+          rsp        <= '0;
+          host_state <= HOST_IDLE;
+        end
+      endcase
+    end
+  end
+
+  always_comb begin
+    reg_rsp_o       = rsp;
+    reg_rsp_o.ready = (host_state == HOST_DONE);
+    if (host_state != HOST_DONE) begin
+      reg_rsp_o.err   = 1'b0;
+      reg_rsp_o.rdata = '0;
+    end
+  end
+
+  // VC-12 monitor and status RAMs
+  cpd_lo_sts_t sts_raw;
+  cpd_lo_pub_t pub_raw;
+  logic        sts_slot_ais;
+  logic        pub_slot_ais;
+  logic        mon_change;
+  byte_t       j2_exp;
+
+  assign j2_exp = exp_rdata[bank_read];
+
+  cpd_lo_mon u_mon (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_i        (cfg_i),
+      .init_i       (init_state),
+      .init_addr_i  (init_addr),
+      .in_valid_i   (ptr_valid),
+      .in_pos_i     (ptr_pos),
+      .in_data_i    (ptr_data),
+      .in_vc12_i    (ptr_vc12),
+      .in_mfi_i     (ptr_mfi),
+      .in_inc_i     (ptr_inc),
+      .in_dec_i     (ptr_dec),
+      .in_ndf_i     (ptr_ndf),
+      .in_ptr_i     (ptr_value),
+      .in_state_i   (ptr_state),
+      .in_ais_i     (ptr_ais),
+      .in_lop_i     (ptr_lop),
+      .in_j2_i      (ptr_j2),
+      .in_j2_idx_i  (ptr_j2_idx),
+      .in_j2_early_i(ptr_j2_early),
+      .in_j2_exp_i  (j2_exp),
+      .vc12_o       (vc12_o),
+      .sts_addr_i   (sts_addr_i),
+      .sts_o        (sts_raw),
+      .pub_addr_i   (pub_addr_i),
+      .pub_o        (pub_raw),
+      .host_re_i    (host_re),
+      .host_addr_i  (host_pos),
+      .host_o       (host_rdata),
+      .change_o     (mon_change)
+  );
+
+  // a slot in AU-AIS or squelch shows TU-AIS on all its positions at once
+  logic [N-1:0] slot_ais_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sts_slot_ais  <= 1'b0;
+      pub_slot_ais  <= 1'b0;
+      slot_ais_last <= '0;
+      change_o      <= 1'b0;
+    end else begin
+      sts_slot_ais  <= slot_ais[slot_of(sts_addr_i)];
+      pub_slot_ais  <= slot_ais[slot_of(pub_addr_i)];
+      slot_ais_last <= slot_ais;
+      change_o      <= mon_change | (slot_ais != slot_ais_last);
+    end
+  end
+
+  always_comb begin
+    sts_o     = sts_raw;
+    sts_o.ais = sts_raw.ais | sts_slot_ais;
+    pub_o     = pub_raw;
+    pub_o.rdi = pub_raw.rdi | pub_slot_ais;
+  end
+
+`ifndef SYNTHESIS
+  a_rsp_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_rsp_o.ready |=> !reg_rsp_o.ready);
+  a_err_with_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_rsp_o.err |-> reg_rsp_o.ready);
+  a_no_write_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) host_exp_we |-> !busy);
+  a_active_bank_read_only :
+  assert property (@(posedge clk) disable iff (!rst_n) !init |-> !exp_we[bank]);
+  a_copy_no_collision :
+  assert property (@(posedge clk) disable iff (!rst_n) !(exp_re && copy_rd));
+  a_busy_on_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_i |-> commit_busy_o);
+  a_shadow_one_user :
+  assert property (@(posedge clk) disable iff (!rst_n) !(copy_wr && host_exp_en));
+`endif
+
+endmodule

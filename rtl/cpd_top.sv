@@ -163,6 +163,9 @@ module cpd_top
   cpd_ho_sts_t [N-1:0] ho_sts [LINES];
   logic           ho_cnt_valid [LINES];
   cpd_ho_cnt_t [N-1:0] ho_cnt [LINES];
+  cpd_reg_req_t   j1_exp_req [LINES];
+  cpd_reg_rsp_t   j1_exp_rsp [LINES];
+  logic           j1_exp_busy [LINES];
   logic [N-1:0]   hopp_slip [LINES];
   logic           msp_east;
   logic           msp_switch;
@@ -317,7 +320,11 @@ module cpd_top
       .beat_o      (mon_beat[l]),
       .sts_o       (ho_sts[l]),
       .cnt_valid_o (ho_cnt_valid[l]),
-      .cnt_o       (ho_cnt[l])
+      .cnt_o       (ho_cnt[l]),
+      .commit_i    (commit),
+      .exp_req_i   (j1_exp_req[l]),
+      .exp_rsp_o   (j1_exp_rsp[l]),
+      .exp_busy_o  (j1_exp_busy[l])
     );
   end
 
@@ -398,6 +405,9 @@ module cpd_top
     .commit_busy_o(commit_busy[UNIT_HOPOH]),
     .reg_req_i    (tbl_req[UNIT_HOPOH]),
     .reg_rsp_o    (tbl_rsp[UNIT_HOPOH]),
+    .exp_req_o    (j1_exp_req),
+    .exp_rsp_i    (j1_exp_rsp),
+    .exp_busy_i   (j1_exp_busy),
     .beat_i       (map_beat),
     .beat_o       (add_beat)
   );

@@ -1,0 +1,357 @@
+module cpd_tb_top
+  import cpd_pkg::*;
+();
+
+  timeunit 1ps; timeprecision 1ps;
+
+  localparam logic [31:0] FB = FRAME_CYCLES;
+  localparam logic [31:0] IN_W = 48;
+  localparam logic [31:0] EG_W = 40;
+  localparam logic [31:0] LOOP_DEPTH = 8192;
+  localparam logic [63:0] NOMINAL_HALF_FS = 64'd25720165 / N;
+
+  // clocks
+  logic tx_clk = 1'b0;
+  logic rx_w_gen = 1'b0;
+  logic rx_e_gen = 1'b0;
+  logic rx_w_clk;
+  logic rx_e_clk;
+  logic clocks_go = 1'b0;
+  logic [63:0] tx_half_fs = NOMINAL_HALF_FS;
+  logic [63:0] rx_w_half_fs = NOMINAL_HALF_FS;
+  logic [63:0] rx_e_half_fs = NOMINAL_HALF_FS;
+  logic [63:0] rx_w_start_fs = 0;
+  logic [63:0] rx_e_start_fs = 0;
+
+  // resets and modes
+  logic tx_rst_n = 1'b0;
+  logic rx_w_rst_n = 1'b0;
+  logic rx_e_rst_n = 1'b0;
+  logic loop_en = 1'b0;
+  logic [31:0] loop_delay = 64;
+  logic [2:0] loop_shift = '0;
+
+  // host port
+  logic psel = 1'b0;
+  logic penable = 1'b0;
+  logic pwrite = 1'b0;
+  logic [REG_ADDR_W-1:0] paddr = '0;
+  logic [REG_DATA_W-1:0] pwdata = '0;
+  logic [3:0] pstrb = 4'hF;
+  logic [2:0] pprot = '0;
+  logic [REG_DATA_W-1:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic irq;
+
+  // line and tributary ports
+  logic [7:0] rx_w_data;
+  logic [7:0] rx_e_data;
+  logic [7:0] tx_w_data;
+  logic [7:0] tx_e_data;
+  logic [E1_W-1:0] trib_in_slot;
+  logic trib_in_valid;
+  logic [7:0] trib_in_data;
+  logic [STAMP_W-1:0] trib_in_stamp;
+  logic [E1_W-1:0] trib_out_slot;
+  logic trib_out_valid;
+  logic [7:0] trib_out_data;
+  logic [STAMP_W-1:0] trib_out_stamp;
+  logic [TTB_W-1:0] trib_time;
+  logic [3:0] dcc_valid;
+  logic [3:0][7:0] dcc_data;
+  logic [3:0] dcc_ready = 4'hF;
+  logic [3:0][31:0] dcc_count = '0;
+
+  // clock generators, edges placed on a femtosecond grid so the average frequency is exact
+  logic [63:0] tx_edge_fs;
+  logic [63:0] rx_w_edge_fs;
+  logic [63:0] rx_e_edge_fs;
+
+  initial begin
+    wait (clocks_go);
+    tx_edge_fs = 0;
+    forever begin
+      tx_edge_fs += tx_half_fs;
+      #((tx_edge_fs / 1000) - $time);
+      tx_clk = ~tx_clk;
+    end
+  end
+
+  initial begin
+    wait (clocks_go);
+    rx_w_edge_fs = rx_w_start_fs;
+    forever begin
+      rx_w_edge_fs += loop_en ? tx_half_fs : rx_w_half_fs;
+      #((rx_w_edge_fs / 1000) - $time);
+      rx_w_gen = ~rx_w_gen;
+    end
+  end
+
+  initial begin
+    wait (clocks_go);
+    rx_e_edge_fs = rx_e_start_fs;
+    forever begin
+      rx_e_edge_fs += loop_en ? tx_half_fs : rx_e_half_fs;
+      #((rx_e_edge_fs / 1000) - $time);
+      rx_e_gen = ~rx_e_gen;
+    end
+  end
+
+  assign rx_w_clk = rx_w_gen;
+  assign rx_e_clk = rx_e_gen;
+
+  // cycle count and watchdog
+  logic [63:0] cycle = 0;
+  logic [63:0] max_cycles = 0;
+
+  initial begin
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 0;
+  end
+
+  always @(posedge tx_clk) begin
+    cycle <= cycle + 1;
+    if (max_cycles != 0 && cycle >= max_cycles) $fatal(1, "watchdog: %0d transmit cycles", cycle);
+  end
+
+  // line playback, one frame buffer per port queued by the testbench
+  logic [FB*8-1:0] rx_w_next;
+  logic [FB*8-1:0] rx_e_next;
+  logic [31:0] rx_w_next_seq = 0;
+  logic [31:0] rx_e_next_seq = 0;
+  logic [31:0] rx_w_taken_seq = 0;
+  logic [31:0] rx_e_taken_seq = 0;
+  logic [31:0] rx_w_underrun = 0;
+  logic [31:0] rx_e_underrun = 0;
+  logic [FB*8-1:0] rx_w_cur;
+  logic [FB*8-1:0] rx_e_cur;
+  logic [31:0] rx_w_index = FB;
+  logic [31:0] rx_e_index = FB;
+  logic [7:0] rx_w_play = '0;
+  logic [7:0] rx_e_play = '0;
+
+  always @(posedge rx_w_clk) begin
+    if (rx_w_index == FB) begin
+      if (rx_w_next_seq != rx_w_taken_seq) begin
+        rx_w_cur = rx_w_next;
+        rx_w_taken_seq <= rx_w_taken_seq + 1;
+        rx_w_index = 0;
+      end else if (rx_w_taken_seq != 0) begin
+        rx_w_underrun <= rx_w_underrun + 1;
+      end
+    end
+    if (rx_w_index < FB) begin
+      rx_w_play <= rx_w_cur[rx_w_index*8+:8];
+      rx_w_index = rx_w_index + 1;
+    end else begin
+      rx_w_play <= '0;
+    end
+  end
+
+  always @(posedge rx_e_clk) begin
+    if (rx_e_index == FB) begin
+      if (rx_e_next_seq != rx_e_taken_seq) begin
+        rx_e_cur = rx_e_next;
+        rx_e_taken_seq <= rx_e_taken_seq + 1;
+        rx_e_index = 0;
+      end else if (rx_e_taken_seq != 0) begin
+        rx_e_underrun <= rx_e_underrun + 1;
+      end
+    end
+    if (rx_e_index < FB) begin
+      rx_e_play <= rx_e_cur[rx_e_index*8+:8];
+      rx_e_index = rx_e_index + 1;
+    end else begin
+      rx_e_play <= '0;
+    end
+  end
+
+  // loopback, written on tx_clk and read on the receive clock at the same frequency
+  logic [7:0] loop_w_mem[LOOP_DEPTH];
+  logic [7:0] loop_e_mem[LOOP_DEPTH];
+  logic [63:0] loop_wr = 0;
+  logic [63:0] loop_w_rd = 0;
+  logic [63:0] loop_e_rd = 0;
+  logic [15:0] loop_w_pair = '0;
+  logic [15:0] loop_e_pair = '0;
+
+  always @(posedge tx_clk) begin
+    loop_w_mem[loop_wr%LOOP_DEPTH] <= tx_w_data;
+    loop_e_mem[loop_wr%LOOP_DEPTH] <= tx_e_data;
+    loop_wr <= loop_wr + 1;
+  end
+
+  always @(posedge rx_w_clk) begin
+    if (loop_en && loop_wr > loop_delay) begin
+      if (loop_w_rd == 0) loop_w_rd <= loop_wr - loop_delay;
+      else loop_w_rd <= loop_w_rd + 1;
+      loop_w_pair <= {loop_w_pair[7:0], loop_w_mem[loop_w_rd%LOOP_DEPTH]};
+    end
+  end
+
+  always @(posedge rx_e_clk) begin
+    if (loop_en && loop_wr > loop_delay) begin
+      if (loop_e_rd == 0) loop_e_rd <= loop_wr - loop_delay;
+      else loop_e_rd <= loop_e_rd + 1;
+      loop_e_pair <= {loop_e_pair[7:0], loop_e_mem[loop_e_rd%LOOP_DEPTH]};
+    end
+  end
+
+  assign rx_w_data = loop_en ? 8'(loop_w_pair >> (4'd8 - 4'(loop_shift))) : rx_w_play;
+  assign rx_e_data = loop_en ? 8'(loop_e_pair >> (4'd8 - 4'(loop_shift))) : rx_e_play;
+
+  // tributary ingress playback: {stamp, data, 6'b0, override, valid, 6'b0, slot}
+  logic [FB*IN_W-1:0] in_next;
+  logic [31:0] in_next_seq = 0;
+  logic [31:0] in_taken_seq = 0;
+  logic [31:0] in_underrun = 0;
+  logic [63:0] in_start = 0;
+  logic [FB*IN_W-1:0] in_cur;
+  logic [31:0] in_index = FB;
+  logic in_playing = 1'b0;
+  logic [IN_W-1:0] in_word;
+  logic [E1_W-1:0] in_slot_count;
+
+  always @(posedge tx_clk) begin
+    if (in_index == FB && (in_playing || (in_next_seq != 0 && cycle + 1 >= in_start))) begin
+      if (in_next_seq != in_taken_seq) begin
+        in_cur = in_next;
+        in_taken_seq <= in_taken_seq + 1;
+        in_index = 0;
+        in_playing <= 1'b1;
+      end else if (in_playing) begin
+        in_underrun <= in_underrun + 1;
+      end
+    end
+    if (in_index < FB) begin
+      in_word <= in_cur[in_index*IN_W+:IN_W];
+      in_index = in_index + 1;
+    end else begin
+      in_word <= '0;
+    end
+    in_slot_count <= E1_W'((cycle + 1) % E1S);
+  end
+
+  assign trib_in_slot = in_word[17] ? in_word[E1_W-1:0] : in_slot_count;
+  assign trib_in_valid = in_word[16];
+  assign trib_in_data = in_word[31:24];
+  assign trib_in_stamp = in_word[47:32];
+
+  // capture of both transmit lines and the tributary egress, one frame per buffer
+  logic cap_en = 1'b0;
+  logic [FB*16-1:0] cap_line_fill;
+  logic [FB*EG_W-1:0] cap_egress_fill;
+  logic [FB*16-1:0] cap_line;
+  logic [FB*EG_W-1:0] cap_egress;
+  logic [31:0] cap_index = 0;
+  logic [31:0] cap_seq = 0;
+  logic [63:0] cap_base = 0;
+  logic [63:0] cap_fill_base = 0;
+  logic [TTB_W-1:0] cap_time = '0;
+  logic [TTB_W-1:0] cap_fill_time = '0;
+
+  always @(posedge tx_clk) begin
+    if (!cap_en) begin
+      cap_index = 0;
+    end else begin
+      if (cap_index == 0) begin
+        cap_fill_base = cycle;
+        cap_fill_time = trib_time;
+      end
+      cap_line_fill[cap_index*16+:16] = {tx_e_data, tx_w_data};
+      cap_egress_fill[cap_index*EG_W+:EG_W] = {
+        trib_out_stamp, trib_out_data, 5'(0), trib_out_valid, 10'(trib_out_slot)
+      };
+      cap_index = cap_index + 1;
+      if (cap_index == FB) begin
+        cap_line <= cap_line_fill;
+        cap_egress <= cap_egress_fill;
+        cap_base <= cap_fill_base;
+        cap_time <= cap_fill_time;
+        cap_seq <= cap_seq + 1;
+        cap_index = 0;
+      end
+    end
+  end
+
+  // received DCC bytes are accepted and counted
+  always @(posedge tx_clk) begin
+    for (int i = 0; i < 4; i++) begin
+      if (dcc_valid[i] && dcc_ready[i]) dcc_count[i] <= dcc_count[i] + 1;
+    end
+  end
+
+  cpd_top u_dut (
+      .rx_w_clk      (rx_w_clk),
+      .rx_w_rst_n    (rx_w_rst_n),
+      .rx_w_data     (rx_w_data),
+      .rx_e_clk      (rx_e_clk),
+      .rx_e_rst_n    (rx_e_rst_n),
+      .rx_e_data     (rx_e_data),
+      .tx_clk        (tx_clk),
+      .tx_rst_n      (tx_rst_n),
+      .tx_w_data     (tx_w_data),
+      .tx_e_data     (tx_e_data),
+      .trib_in_slot  (trib_in_slot),
+      .trib_in_valid (trib_in_valid),
+      .trib_in_data  (trib_in_data),
+      .trib_in_stamp (trib_in_stamp),
+      .trib_out_slot (trib_out_slot),
+      .trib_out_valid(trib_out_valid),
+      .trib_out_data (trib_out_data),
+      .trib_out_stamp(trib_out_stamp),
+      .trib_time     (trib_time),
+      .dccr_w_valid  (dcc_valid[0]),
+      .dccr_w_data   (dcc_data[0]),
+      .dccr_w_ready  (dcc_ready[0]),
+      .dccm_w_valid  (dcc_valid[1]),
+      .dccm_w_data   (dcc_data[1]),
+      .dccm_w_ready  (dcc_ready[1]),
+      .dccr_e_valid  (dcc_valid[2]),
+      .dccr_e_data   (dcc_data[2]),
+      .dccr_e_ready  (dcc_ready[2]),
+      .dccm_e_valid  (dcc_valid[3]),
+      .dccm_e_data   (dcc_data[3]),
+      .dccm_e_ready  (dcc_ready[3]),
+      .psel          (psel),
+      .penable       (penable),
+      .pwrite        (pwrite),
+      .paddr         (paddr),
+      .pwdata        (pwdata),
+      .pstrb         (pstrb),
+      .pprot         (pprot),
+      .prdata        (prdata),
+      .pready        (pready),
+      .pslverr       (pslverr),
+      .irq           (irq)
+  );
+
+`ifndef SYNTHESIS
+  // harness checks
+  apb_setup_stable :
+  assert property (@(posedge tx_clk) psel && !penable |=> psel && penable)
+  else $error("apb: setup phase not followed by access phase");
+
+  apb_hold_until_ready :
+  assert property (@(posedge tx_clk) psel && penable && !pready |=>
+                   psel && penable && $stable(paddr) && $stable(pwrite) && $stable(pwdata))
+  else $error("apb: request changed before pready");
+
+  egress_slot_steps :
+  assert property (@(posedge tx_clk) disable iff (!tx_rst_n)
+                   $past(tx_rst_n, 4) |-> trib_out_slot == E1_W'(($past(trib_out_slot) + 1) % E1S))
+  else $error("egress slot did not advance by one");
+
+  egress_stamp_lead :
+  assert property (@(posedge tx_clk) disable iff (!tx_rst_n)
+                   trib_out_valid |-> 16'(trib_out_stamp - trib_time) >= 16'd384
+                                      && 16'(trib_out_stamp - trib_time) < 16'd512)
+  else $error("egress stamp lead %0d outside 384..511", 16'(trib_out_stamp - trib_time));
+
+  dcc_hold :
+  assert property (@(posedge tx_clk) disable iff (!tx_rst_n)
+                   dcc_valid[0] && !dcc_ready[0] |=> dcc_valid[0] && $stable(dcc_data[0]))
+  else $error("dccr west dropped a byte before ready");
+`endif
+
+endmodule

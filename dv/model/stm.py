@@ -257,6 +257,7 @@ class StmBuilder:
         self.los = False
         self.ms_ais = False
         self.errors = []
+        self.error_plan = {}
         self.false_word = None
 
     def script_au(self, slot, event, value=None):
@@ -329,7 +330,7 @@ class StmBuilder:
         self.last_b2 = bip24n(frame, geo)
         line = frame ^ geo.scramble_mask
         self.last_b1 = bip8(line)
-        for index, mask in self.errors:
+        for index, mask in self.errors + self.error_plan.pop(self.number, []):
             line[index] ^= mask
         self.errors = []
         self.number += 1
@@ -512,6 +513,8 @@ class StmParser:
                          and np.all(grid[3, 4 * self.n:6 * self.n] == 0xFF)),
             "b1_errors": None,
             "b2_errors": None,
+            "soh": grid[:, :geo.soh_cols].copy(),
+            "frame": frame,
         }
         if self.prev_line is not None:
             rec["b1_errors"] = popcount8(bip8(self.prev_line) ^ rec["b1"])

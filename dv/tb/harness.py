@@ -47,7 +47,11 @@ class Harness:
         self.capture_hooks = []
         self.ttb = TtbModel(self.n)
         self.ingress = None
-        self.tasks = []
+        self.tasks = {}
+        self.sent = {}
+        self.keep_sent = True
+        self.keep_lines = True
+        self.keep_egress = True
 
     # clocks and resets
 
@@ -103,12 +107,13 @@ class Harness:
         """Queue frames of a model builder on rx port 'w' or 'e' for the rest of the test."""
         self.line_sources[port] = builder
         self.shifters[port] = shifter
-        task = cocotb.start_soon(self._line_pump(port))
-        self.tasks.append(task)
-        return task
+        self.stop(f"line_{port}")
+        self.tasks[f"line_{port}"] = cocotb.start_soon(self._line_pump(port))
 
     def _line_frame(self, port):
         frame = self.line_sources[port].next_frame()
+        if self.keep_sent:
+            self.sent.setdefault(port, []).append(frame)
         shifter = self.shifters.get(port)
         if shifter is not None:
             frame = shifter.feed(frame)
@@ -135,8 +140,8 @@ class Harness:
         self.ingress = IngressScheduler(self.n, self.ttb, sources, start, seed=seed)
         self.ingress_start = start
         self.ingress_faults = {}
-        task = cocotb.start_soon(self._ingress_pump(start))
-        self.tasks.append(task)
+        self.stop("ingress")
+        self.tasks["ingress"] = cocotb.start_soon(self._ingress_pump(start))
         return self.ingress
 
     def _ingress_buffer(self, first):
@@ -154,7 +159,7 @@ class Harness:
     async def _ingress_pump(self, start):
         dut = self.dut
         dut.in_start.value = start
-        sequence = 0
+        sequence = _to_int(dut.in_next_seq)
         first = start
         while True:
             if sequence - _to_int(dut.in_taken_seq) < 1:
@@ -170,9 +175,8 @@ class Harness:
         self.keep_lines = keep_lines
         self.keep_egress = keep_egress
         self.dut.cap_en.value = 1
-        task = cocotb.start_soon(self._capture_pump())
-        self.tasks.append(task)
-        return task
+        self.stop("capture")
+        self.tasks["capture"] = cocotb.start_soon(self._capture_pump())
 
     async def _capture_pump(self):
         dut = self.dut
@@ -202,10 +206,10 @@ class Harness:
             await ReadOnly()
             await RisingEdge(self.dut.tx_clk)
 
-    def stop(self):
-        for task in self.tasks:
-            task.cancel()
-        self.tasks = []
+    def stop(self, name=None):
+        for key in list(self.tasks):
+            if name is None or key == name:
+                self.tasks.pop(key).cancel()
 
     # analysis of captured data
 

@@ -1,0 +1,529 @@
+import os
+import sys
+from pathlib import Path
+
+import numpy as np
+import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
+
+DV = Path(__file__).resolve().parents[1]
+sys.path.insert(0, str(DV))
+sys.path.insert(0, str(DV / "tb"))
+
+import regs  # noqa: E402
+from apb import Apb  # noqa: E402
+from harness import Harness, unwrap16, window_ptp  # noqa: E402
+from model import BitShifter, E1Source, StmBuilder, StmParser, match_stream  # noqa: E402
+from model.sdh import Geometry  # noqa: E402
+
+N = int(os.environ.get("CPD_N", "1"))
+GEO = Geometry(N)
+FC = GEO.frame_bytes
+MF_BITS = 1024
+UI = 16
+
+
+def spread_ppm(index, count, span=50.0):
+    return 0.0 if count < 2 else -span + 2 * span * index / (count - 1)
+
+
+def active_e1s():
+    if N == 1:
+        return list(range(63))
+    return [slot * 63 + local for slot in range(N) for local in (0, 31, 62)]
+
+
+def e1_sources(seed, active):
+    return {e: E1Source(seed * 10007 + e, spread_ppm(i, len(active))) for i, e in enumerate(active)}
+
+
+async def bring_up(dut, **clocks):
+    h = Harness(dut, N)
+    await h.start_clocks(**clocks)
+    await h.release_resets()
+    apb = Apb(dut)
+    host = regs.Host(apb, N)
+    ident = await apb.read(regs.ID)
+    assert ident == regs.ID_VALUE, f"ID reads 0x{ident:08x}"
+    build = await apb.read(regs.BUILD)
+    assert build & 0xFF == N and (build >> 16) & 0x3FF == 63 * N, f"BUILD reads 0x{build:08x}"
+    await h.learn_ttb()
+    return h, apb, host
+
+
+# checks on parsed transmit lines
+
+def check_tx_line(parser, port, skip=2, rdi=True, j0=None):
+    n = N
+    records = parser.records[skip:]
+    assert len(records) > 4, f"tx_{port}: only {len(records)} frames parsed"
+    for index, rec in enumerate(records, start=skip):
+        where = f"tx_{port} frame {index}"
+        assert rec["a1a2_ok"] and rec["y_ok"], f"{where}: framing or fixed pointer-row bytes wrong"
+        assert rec["b1_errors"] == 0, f"{where}: B1 differs from the BIP-8 of the previous frame by {rec['b1_errors']} bits"
+        assert rec["b2_errors"] == 0, f"{where}: B2 differs by {rec['b2_errors']} bits"
+        assert rec["k1"] == 0, f"{where}: K1 0x{rec['k1']:02x}"
+        assert rec["k2"] & 0x07 == (0b110 if rdi else 0), f"{where}: K2 0x{rec['k2']:02x}"
+        assert rec["s1"] == 0x0F, f"{where}: S1 0x{rec['s1']:02x}"
+        soh = rec["soh"]
+        assert soh[1, 3 * n] == 0 and soh[1, 6 * n] == 0 and soh[8, 6 * n] == 0, f"{where}: E1/F1/E2 not zero"
+        dcc = [soh[2, c * n] for c in (0, 3, 6)] + [soh[r, c * n] for r in (5, 6, 7) for c in (0, 3, 6)]
+        assert all(d == 0x7E for d in dcc), f"{where}: idle DCC bytes {dcc}"
+        if j0 is not None:
+            assert rec["j0"] == j0, f"{where}: J0 0x{rec['j0']:02x}"
+        for slot, ptr in enumerate(rec["pointers"]):
+            assert ptr["state"] == "NORM" and ptr["value"] == 522, f"{where} slot {slot}: pointer {ptr}"
+            assert ptr["event"] in (None, "ndf") or index < skip + 3, f"{where} slot {slot}: event {ptr['event']}"
+    for slot in range(n):
+        b3 = [e for e in parser.b3_errors[slot][1:] if e is not None]
+        assert b3 and not any(b3), f"tx_{port} slot {slot}: B3 errors {b3}"
+        assert set(parser.c2[slot]) == {0x02}, f"tx_{port} slot {slot}: C2 {set(parser.c2[slot])}"
+        assert parser.h4_errors[slot] == 0, f"tx_{port} slot {slot}: H4 sequence broken"
+
+
+def check_tu12(parser, port, positions):
+    for pos in positions:
+        tu = parser.tu[pos]
+        kinds = [e[0] for e in tu.events]
+        assert "inc" not in kinds and "dec" not in kinds, f"tx_{port} TU-12 {pos}: events {tu.events}"
+        bips = [e for e in tu.bip_errors[1:] if e is not None]
+        assert bips and not any(bips), f"tx_{port} TU-12 {pos}: V5 BIP-2 errors {bips}"
+        labels = {v["label"] for v in tu.v5[1:]}
+        assert labels == {0b010}, f"tx_{port} TU-12 {pos}: V5 labels {labels}"
+
+
+def check_bits(bits, source, name, min_bits, search=1 << 18):
+    result = match_stream(bits, source, search)
+    assert result is not None, f"{name}: no data beyond all-ones ({len(bits)} bits)"
+    begin, at, matched, error = result
+    assert at >= 0, f"{name}: received bits from {begin} are not in the source"
+    assert error is None, f"{name}: sequence broken after {matched} bits in order (received bit {error})"
+    assert matched >= min_bits, f"{name}: only {matched} bits delivered, {min_bits} expected"
+    return result
+
+
+def split_ais(data, run=8):
+    """Split egress bytes at runs of at least run all-ones bytes; returns (first, last) index pairs."""
+    ones = np.asarray(data) == 0xFF
+    segments = []
+    start = None
+    count = 0
+    for i, one in enumerate(ones):
+        count = count + 1 if one else 0
+        if not one and start is None:
+            start = i
+        if count == run and start is not None:
+            segments.append((start, i - run + 1))
+            start = None
+    if start is not None:
+        segments.append((start, len(ones)))
+    return [s for s in segments if s[1] - s[0] >= 16]
+
+
+def check_segments(data, source, name, min_last_bits, slack=0):
+    """Every segment between AIS runs is in order, and no segment restarts before the end of the last one.
+
+    slack allows the differential delay of the two SNCP copies at a switch.
+    """
+    previous_end = -1
+    found = []
+    for first, last in split_ais(data):
+        bits = np.unpackbits(np.asarray(data[first:last], np.uint8))
+        result = match_stream(bits, source, 1 << 20)
+        assert result is not None and result[1] >= 0, f"{name}: segment at byte {first} not found in the source"
+        begin, at, matched, error = result
+        assert error is None, f"{name}: segment at byte {first} broken after {matched} bits"
+        assert at > previous_end - slack, f"{name}: segment at byte {first} restarts at source bit {at}, before {previous_end}"
+        previous_end = at + matched
+        found.append((first, last, at, matched))
+    assert found, f"{name}: no data segment"
+    assert found[-1][3] >= min_last_bits, f"{name}: last segment holds only {found[-1][3]} bits"
+    return found
+
+
+def phase_figures(cycles, stamps, from_cycle):
+    """Peak-to-peak phase over any 32 frames and largest step, in UI, against a straight-line fit."""
+    keep = cycles >= from_cycle
+    if keep.sum() < 64:
+        return None
+    times = unwrap16(stamps[keep]).astype(float)
+    index = np.arange(times.size)
+    slope, offset = np.polyfit(index, times, 1)
+    residual = times - (offset + slope * index)
+    ptp = window_ptp(cycles[keep], residual, 32 * FC) / UI
+    step = float(np.max(np.abs(np.diff(residual)))) / UI
+    return ptp, step, slope
+
+
+def tx_frame_start(h):
+    """Cycle of a transmit frame start, from the A1/A2 position in the first captured buffer."""
+    record = h.tx_frames[0]
+    at = StmParser.find_alignment(record["w"], GEO)
+    assert at >= 0, "no framing word on tx_w"
+    return record["base"] + at
+
+
+# test cases
+
+@cocotb.test()
+async def add_path(dut):
+    """E1s on the ingress bus come out byte-exact on both transmit lines."""
+    h, apb, host = await bring_up(dut)
+    active = active_e1s()
+    sources = e1_sources(11, active)
+    h.play_ingress(sources)
+    h.start_capture(keep_egress=False)
+    frames = 40 if N == 1 else 20
+    await h.run_frames(frames)
+    h.stop()
+    ttb_end = h.ttb.time(h.cycle())
+    dut._log.info(f"TTB wrapped {int(ttb_end) // 65536} times during the run")
+
+    parsers = {port: h.parse_tx(port, positions=active) for port in ("w", "e")}
+    for port, parser in parsers.items():
+        check_tx_line(parser, port, j0=0)
+        check_tu12(parser, port, active)
+    stream_w = h.tx_stream("w")
+    stream_e = h.tx_stream("e")
+    at = parsers["w"].alignment
+    count = (stream_w.size - at) // FC
+    for index in range(count):
+        frame_w = parsers["w"].records[index]["frame"].reshape(9, GEO.cols)
+        frame_e = parsers["e"].records[index]["frame"].reshape(9, GEO.cols)
+        assert np.array_equal(frame_w[:, GEO.soh_cols:], frame_e[:, GEO.soh_cols:]), f"frame {index}: payloads differ"
+        assert np.array_equal(frame_w[3], frame_e[3]), f"frame {index}: pointer rows differ"
+    assert stream_e.size == stream_w.size
+
+    delivered = []
+    for e in active:
+        for port, parser in parsers.items():
+            result = check_bits(parser.e1_bits(e), sources[e], f"E1 {e} on tx_{port}",
+                                (frames - 20) * 4 * 256 // 4)
+            delivered.append(result[2])
+    dut._log.info(f"add path: {len(active)} E1s, {min(delivered)} to {max(delivered)} bits each in order, "
+                  f"offsets {spread_ppm(0, len(active)):+.0f} to {spread_ppm(len(active) - 1, len(active)):+.0f} ppm")
+
+
+async def drop_setup(dut, seed, rx_w_ppm=20.0, rx_e_ppm=-20.0, shift_w=3, shift_e=5, tu_pointers=True):
+    h, apb, host = await bring_up(dut, rx_w_ppm=rx_w_ppm, rx_e_ppm=rx_e_ppm)
+    active = active_e1s()
+    west = e1_sources(seed, active)
+    east = e1_sources(seed, active)
+    pointers = {e: (13 * e) % 140 for e in active} if tu_pointers else None
+    builder_w = StmBuilder(N, west, tu_pointers=pointers, j0_text="CPD WEST")
+    builder_e = StmBuilder(N, east, pointers=[520] * N, tu_pointers=pointers, j0_text="CPD EAST")
+    h.play_line("w", builder_w, BitShifter(shift_w))
+    h.play_line("e", builder_e, BitShifter(shift_e))
+    return h, apb, host, active, west, builder_w, builder_e
+
+
+@cocotb.test()
+async def drop_path(dut):
+    """Model STM-N on both lines at clock offsets, every E1 bit once and in order at the egress."""
+    h, apb, host, active, west, builder_w, builder_e = await drop_setup(dut, 21)
+    h.start_capture(keep_lines=False)
+    frames = 110 if N == 1 else 36
+    await h.run_frames(frames)
+    h.stop()
+    start = h.tx_frames[0]["base"]
+    worst_ptp = 0.0
+    worst_step = 0.0
+    delivered = []
+    for e in active:
+        cycles, data, stamps = h.egress_bytes(e)
+        bits = np.unpackbits(data.astype(np.uint8))
+        begin, at, matched, _ = check_bits(bits, west[e], f"egress E1 {e}", (frames - 50) * 256)
+        delivered.append(matched)
+        figures = phase_figures(cycles[begin // 8:], stamps[begin // 8:], start + (frames - 48) * FC)
+        if figures:
+            worst_ptp = max(worst_ptp, figures[0])
+            worst_step = max(worst_step, figures[1])
+    dut._log.info(f"drop path: {len(active)} E1s, {min(delivered)} to {max(delivered)} bits in order; "
+                  f"phase {worst_ptp:.3f} UI p-p over 32 frames, largest step {worst_step:.3f} UI")
+    if N == 1:
+        assert worst_ptp <= 0.25, f"output phase {worst_ptp:.3f} UI p-p over 32 frames"
+
+
+@cocotb.test()
+async def framing(dut):
+    """Frame found within 4 frames at all 8 bit offsets, past a false word at the adjacent offset."""
+    h, apb, host = await bring_up(dut, rx_w_ppm=10.0, rx_e_ppm=-10.0)
+    builder = StmBuilder(N, {e: E1Source(500 + e) for e in active_e1s()})
+    builder.place_false_word(5, 1)
+    h.keep_sent = False
+    h.play_line("w", builder, BitShifter(0))
+    h.play_line("e", StmBuilder(N, {}))
+    times = []
+    for offset in range(8):
+        dut.rx_w_rst_n.value = 0
+        await h.cycles(64)
+        h.shifters["w"] = BitShifter(offset)
+        await h.cycles(2 * FC)
+        await RisingEdge(dut.rx_w_clk)
+        dut.rx_w_rst_n.value = 1
+        await RisingEdge(dut.tx_clk)
+        start = h.cycle()
+        status = await apb.read(regs.line_sts(0))
+        assert status & regs.LINE_OOF, f"offset {offset}: OOF not set after the receive reset (0x{status:x})"
+        while status & regs.LINE_OOF:
+            assert h.cycle() - start < 12 * FC, f"offset {offset}: still OOF after 12 frames"
+            status = await apb.read(regs.line_sts(0))
+        elapsed = (h.cycle() - start) / FC
+        times.append(elapsed)
+        await h.cycles(10 * FC)
+        ho = await apb.read(regs.ho_sts(0, 0))
+        assert not ho & (regs.HO_AU_AIS | regs.HO_AU_LOP), f"offset {offset}: HO status 0x{ho:x} after framing"
+        before = await host.counter(host.counters.b1(0))
+        await h.cycles(4 * FC)
+        after = await host.counter(host.counters.b1(0))
+        status = await apb.read(regs.line_sts(0))
+        assert after == before, f"offset {offset}: B1 errors counted after framing ({after - before})"
+        assert not status & (regs.LINE_OOF | regs.LINE_LOF | regs.LINE_LOS), f"offset {offset}: status 0x{status:x}"
+    h.stop()
+    dut._log.info("framing time in frames per bit offset: " + ", ".join(f"{t:.2f}" for t in times))
+    assert max(times) <= 4.0 + 64 / FC, f"framing took {max(times):.2f} frames"
+
+
+def burst(k):
+    """k + 1 single-bit errors in VC-4 slot 0 payload, each in its own column and bit."""
+    errors = []
+    for j in range(k + 1):
+        col = GEO.soh_cols + (20 + 7 * j + 3 * k) * N
+        errors.append((GEO.at(5 + (j % 3), col), 1 << (j % 8)))
+    return errors
+
+
+@cocotb.test()
+async def error_counts(dut):
+    """B1, B2, B3 counts frame for frame through the counters, and M1, G1 and V5 REI on the transmit side."""
+    h, apb, host, active, west, builder_w, builder_e = await drop_setup(dut, 31, rx_w_ppm=-15.0, rx_e_ppm=15.0)
+    h.start_capture(keep_egress=False)
+    await h.run_frames(24)
+    counters = host.counters
+    names = {"B1": counters.b1(0), "B2": counters.b2(0), "B3": counters.b3(0, 0)}
+    totals = {name: await host.counter(number) for name, number in names.items()}
+    first = builder_w.number + 2
+    bursts = [first + 6 * k for k in range(6)]
+    for k, frame in enumerate(bursts):
+        builder_w.error_plan[frame] = burst(k)
+    seen = {name: [] for name in names}
+    for frame in bursts:
+        while builder_w.number < frame + 5:
+            await h.run_frames(1)
+        for name, number in names.items():
+            value = await host.counter(number)
+            seen[name].append(value - totals[name])
+            totals[name] = value
+    await h.run_frames(6)
+    h.stop()
+
+    model = StmParser(N, positions=active)
+    for frame in h.sent["w"]:
+        model.frame(frame)
+    expected = {
+        "B1": [model.records[f + 1]["b1_errors"] for f in bursts],
+        "B2": [model.records[f + 1]["b2_errors"] for f in bursts],
+        "B3": [e for e in model.b3_errors[0] if e],
+    }
+    for name in names:
+        dut._log.info(f"{name} per errored frame: counted {seen[name]}, model {expected[name]}")
+    for name in names:
+        assert seen[name] == expected[name], f"{name}: counted {seen[name]}, model {expected[name]}"
+
+    tx = h.parse_tx("w", positions=active)
+    m1 = [r["m1"] for r in tx.records[24:] if r["m1"]]
+    g1 = [g >> 4 for g in tx.g1[0][24:] if g >> 4]
+    dut._log.info(f"M1 on tx_w {m1}, G1 REI on tx_w slot 0 {g1}")
+    assert m1 == expected["B2"], f"M1 carries {m1}, receiver B2 counts {expected['B2']}"
+    assert g1 == expected["B3"], f"G1 REI carries {g1}, receiver B3 counts {expected['B3']}"
+    rei_bad = []
+    for pos in active:
+        errored = sum(1 for e in model.tu[pos].bip_errors if e)
+        sent = sum(v["rei"] for v in tx.tu[pos].v5[6:])
+        if errored != sent:
+            rei_bad.append((pos, errored, sent))
+    assert not rei_bad, f"V5 REI (position, errored blocks, REI sent): {rei_bad[:8]}"
+
+
+@cocotb.test()
+async def loop(dut):
+    """Transmit line looped to both receive ports with a delay and a bit offset."""
+    h, apb, host = await bring_up(dut, loop=True, loop_delay=301, loop_shift=3,
+                                  rx_w_phase_fs=7777000 // N, rx_e_phase_fs=20000000 // N)
+    active = active_e1s()
+    sources = e1_sources(41, active)
+    if N > 1:
+        for slot in range(N):
+            await host.set_xc("tx", slot, regs.XC_ADD, N - 1 - slot)
+            await host.set_xc("a", slot, regs.XC_WEST, N - 1 - slot)
+            await host.set_xc("b", slot, regs.XC_EAST, N - 1 - slot)
+        await host.commit()
+    h.play_ingress(sources)
+    h.start_capture(keep_lines=False)
+    frames = 100 if N == 1 else 36
+    await h.run_frames(frames)
+    h.stop()
+    start = h.tx_frames[0]["base"]
+    worst_ptp = 0.0
+    delivered = []
+    for e in active:
+        cycles, data, stamps = h.egress_bytes(e)
+        bits = np.unpackbits(data.astype(np.uint8))
+        begin, at, matched, _ = check_bits(bits, sources[e], f"looped E1 {e}", (frames - 60) * 256)
+        delivered.append(matched)
+        figures = phase_figures(cycles[begin // 8:], stamps[begin // 8:], start + (frames - 40) * FC)
+        if figures:
+            worst_ptp = max(worst_ptp, figures[0])
+    dut._log.info(f"loop: {len(active)} E1s, {min(delivered)} to {max(delivered)} bits in order, "
+                  f"phase {worst_ptp:.3f} UI p-p over 32 frames")
+
+
+@cocotb.test()
+async def commit_frame_boundary(dut):
+    """Transmit SOH settings change together, at the first frame start after the commit."""
+    h, apb, host = await bring_up(dut)
+    h.start_capture(keep_egress=False)
+    await h.run_frames(3)
+    origin = tx_frame_start(h)
+    generations = [(0, 0, 0, 0)]
+    commit_cycles = []
+    for i, phase in enumerate((0.12, 0.47, 0.91)):
+        value = 0x21 * (i + 1)
+        for port in (0, 1):
+            await apb.write(regs.tx_ow(port), value | ((value + 1) << 8) | ((value + 2) << 16))
+            await apb.write(regs.tx_k(port), value)
+        target = origin + ((h.cycle() - origin) // FC + 1) * FC + int(phase * FC)
+        await h.cycles(target - h.cycle())
+        await apb.write(regs.COMMIT, 1)
+        commit_cycles.append(h.cycle())
+        generations.append((value, value, value + 1, value + 2))
+        await h.run_frames(3)
+        active = await apb.read(regs.CFG_ACTIVE + regs.tx_k(0))
+        assert active & 0xFF == value, f"active K1 0x{active:x} after the commit"
+    h.stop()
+    for port in ("w", "e"):
+        parser = h.parse_tx(port, tu12=False)
+        seen = []
+        for index, rec in enumerate(parser.records):
+            soh = rec["soh"]
+            fields = (rec["k1"], int(soh[1, 3 * N]), int(soh[1, 6 * N]), int(soh[8, 6 * N]))
+            assert fields in generations, f"tx_{port} frame {index}: K1/E1/F1/E2 {fields} mixes two settings"
+            seen.append(generations.index(fields))
+        assert seen == sorted(seen), f"tx_{port}: settings go back {seen}"
+        first_cycle = h.tx_frames[0]["base"] + parser.alignment
+        for generation, cycle in enumerate(commit_cycles, start=1):
+            change = seen.index(generation)
+            frame_start = first_cycle + change * FC
+            assert frame_start > cycle, f"tx_{port}: setting {generation} seen before its commit"
+            assert frame_start - cycle <= FC + 64, (
+                f"tx_{port}: setting {generation} first seen {frame_start - cycle} cycles after the commit")
+        dut._log.info(f"tx_{port}: settings per frame {seen}")
+
+
+async def traffic(dut, seed, ingress=True):
+    h, apb, host, active, west, builder_w, builder_e = await drop_setup(dut, seed, rx_w_ppm=12.0, rx_e_ppm=-8.0)
+    sources = e1_sources(seed + 1, active)
+    if ingress:
+        h.play_ingress(sources)
+    h.start_capture()
+    return h, apb, host, active, west, sources
+
+
+async def access_after(dut, apb, clock_reset, address):
+    """Release one reset and start an APB read in the first transmit cycle after it."""
+    await RisingEdge(getattr(dut, clock_reset[0]))
+    getattr(dut, clock_reset[1]).value = 1
+    await RisingEdge(dut.tx_clk)
+    return await apb.access(address)
+
+
+async def rx_reset(dut, line):
+    port = "we"[line]
+    h, apb, host, active, west, sources = await traffic(dut, 51 + line)
+    await h.run_frames(40)
+    await host.commit()
+    await h.run_frames(2)
+    dcc_seen = 0
+    reset_frame = len(h.tx_frames)
+    getattr(dut, f"rx_{port}_rst_n").value = 0
+    for _ in range(3 * FC):
+        await RisingEdge(dut.tx_clk)
+        await ReadOnly()
+        dcc_seen |= int(dut.dcc_valid.value) & (0b11 << (2 * line))
+    await RisingEdge(dut.tx_clk)
+    status = await apb.read(regs.line_sts(line))
+    assert status & regs.LINE_RX_RESET and status & regs.LINE_LOS, f"line {line} status in reset 0x{status:x}"
+    rdata, slverr, waited = await access_after(dut, apb, (f"rx_{port}_clk", f"rx_{port}_rst_n"), regs.line_sts(line))
+    dut._log.info(f"first access after the {port} receive reset: 0x{rdata:x}, pslverr {slverr}, {waited} wait cycles")
+    assert not slverr
+    await h.run_frames(50)
+    h.stop()
+    assert not dcc_seen, "DCC output of a line in reset showed a valid byte"
+
+    parser = h.parse_tx(port, tu12=False)
+    k2 = [r["k2"] & 7 for r in parser.records]
+    assert 0b110 in k2[reset_frame:reset_frame + 4], f"tx_{port} K2 shows no MS-RDI during the receive reset"
+    assert k2[-1] == 0, f"tx_{port} K2 still 0x{k2[-1]:x} after recovery"
+    status = await apb.read(regs.line_sts(line))
+    assert not status & (regs.LINE_LOS | regs.LINE_OOF | regs.LINE_LOF | regs.LINE_RX_RESET), f"status 0x{status:x}"
+    for port_name in ("w", "e"):
+        tx = h.parse_tx(port_name, positions=active[:8])
+        assert all(r["b1_errors"] == 0 and r["b2_errors"] == 0 for r in tx.records[2:]), f"tx_{port_name} B1/B2"
+        for e in active[:8]:
+            check_bits(tx.e1_bits(e), sources[e], f"add E1 {e} on tx_{port_name} across the reset", 60 * 256)
+    for e in active:
+        _, data, _ = h.egress_bytes(e)
+        if line == 0:
+            segments = check_segments(data, west[e], f"egress E1 {e}", 20 * 256, slack=64)
+            if e == active[0]:
+                dut._log.info(f"egress E1 {e} segments (first byte, end, source bit, bits): {segments}")
+        else:
+            check_bits(np.unpackbits(data.astype(np.uint8)), west[e], f"egress E1 {e} across the east reset", 60 * 256)
+
+
+@cocotb.test()
+async def reset_rx_west(dut):
+    """West receive reset alone in mid-traffic, with an access in the first cycle after it."""
+    await rx_reset(dut, 0)
+
+
+@cocotb.test()
+async def reset_rx_east(dut):
+    """East receive reset alone in mid-traffic, with an access in the first cycle after it."""
+    await rx_reset(dut, 1)
+
+
+@cocotb.test()
+async def reset_tx(dut):
+    """Transmit reset alone in mid-traffic, with an access in the first cycle after it."""
+    h, apb, host, active, west, sources = await traffic(dut, 71)
+    await h.run_frames(30)
+    await apb.write(regs.SCRATCH, 0x5A5A)
+    await apb.write(regs.tx_k(0), 0x3C)
+    await host.commit()
+    await host.commit()
+    await h.run_frames(4)
+    h.stop("ingress")
+    dut.tx_rst_n.value = 0
+    await h.cycles(3 * FC // 2)
+    rdata, slverr, waited = await access_after(dut, apb, ("tx_clk", "tx_rst_n"), regs.ID)
+    dut._log.info(f"first access after the transmit reset: 0x{rdata:08x}, {waited} wait cycles")
+    assert rdata == regs.ID_VALUE and not slverr, f"ID read 0x{rdata:08x} pslverr {slverr}"
+    assert await apb.read(regs.SCRATCH) == 0, "SCRATCH kept its value across the transmit reset"
+    assert await apb.read(regs.tx_k(0)) == 0, "TX_K kept its value across the transmit reset"
+
+    await h.learn_ttb()
+    assert h.ttb.value(h.cycle()) < 2 * 4096, "TTB did not restart from zero"
+    fresh = e1_sources(91, active)
+    h.play_ingress(fresh)
+    after_reset = len(h.tx_frames) + 1
+    await h.run_frames(50)
+    h.stop()
+    for port in ("w", "e"):
+        tx = h.parse_tx(port, positions=active[:8], first=after_reset)
+        check_tx_line(tx, port, rdi=False, j0=0)
+        for e in active[:8]:
+            check_bits(tx.e1_bits(e), fresh[e], f"add E1 {e} on tx_{port} after the reset", 20 * 256)
+    for e in active:
+        _, data, _ = h.egress_bytes(e)
+        check_segments(data, west[e], f"egress E1 {e} after the transmit reset", 15 * 256)

@@ -1,0 +1,70 @@
+import fcntl
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+import cpd_sim  # noqa: E402
+from cocotb_tools.runner import get_results, get_runner  # noqa: E402
+
+HERE = Path(__file__).resolve().parent
+HARNESS = cpd_sim.REPO / "dv" / "tb" / "cpd_tb_top.sv"
+
+
+def sources(n):
+    """Design files of one build, from its file list once it exists, then the harness."""
+    listed = cpd_sim.RTL / ("cpd_small.f" if n == 1 else "cpd_large.f")
+    if listed.exists():
+        files = []
+        for line in listed.read_text().splitlines():
+            line = line.split("//")[0].strip()
+            if not line or line[0] in "+-":
+                continue
+            files.append(cpd_sim.RTL / line[4:] if line.startswith("rtl/") else cpd_sim.REPO / line)
+    else:
+        folders = sorted(p.name for p in cpd_sim.RTL.iterdir() if p.is_dir() and p.name != "common")
+        files = cpd_sim.rtl_files(*folders) + [cpd_sim.RTL / "cpd_top.sv"]
+    return files + [HARNESS]
+
+
+def build(n):
+    """One Verilator build of the harness per size, shared by the test processes through a lock."""
+    cpd_sim.BUILD.mkdir(parents=True, exist_ok=True)
+    build_dir = cpd_sim.BUILD / f"top_n{n}"
+    stamp = build_dir / "built.stamp"
+    files = sources(n)
+    newest = max(Path(f).stat().st_mtime for f in files)
+    with open(cpd_sim.BUILD / f"top_n{n}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if not stamp.exists() or stamp.stat().st_mtime < newest:
+            runner = get_runner("verilator")
+            runner.build(
+                sources=[str(f) for f in files],
+                hdl_toplevel="cpd_tb_top",
+                build_dir=build_dir,
+                defines={"CPD_N": n},
+                build_args=cpd_sim.BUILD_ARGS + ["--timing", "-Wno-ZERODLY"],
+                always=True,
+            )
+            stamp.touch()
+    return build_dir
+
+
+def run(testcase, n=1, seed=1, frames=400, plusargs=()):
+    build_dir = build(n)
+    runner = get_runner("verilator")
+    results = runner.test(
+        test_module="top_cases",
+        hdl_toplevel="cpd_tb_top",
+        testcase=testcase,
+        seed=seed,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}",
+                  f"+max_cycles={frames * 2430 * n}"] + list(plusargs),
+        build_dir=build_dir,
+        test_dir=HERE,
+        extra_env={"CPD_N": str(n)},
+        results_xml=str(build_dir / f"{testcase}_{seed}.xml"),
+    )
+    total, failed = get_results(results)
+    assert total > 0, f"{testcase}: no test ran"
+    assert failed == 0, f"{testcase}: {failed} of {total} failed"

@@ -414,23 +414,34 @@ module cpd_rx_framer
     end
   end
 
-  // loss of signal from runs of equal bits
+  // loss of signal from runs of equal bits, counted exactly across byte boundaries
   logic [      RUN_W-1:0] run_len;
   logic                   run_bit;
   logic [      RUN_W-1:0] run_tail;
+  logic [      RUN_W-1:0] run_lead;
+  logic [      RUN_W-1:0] run_total;
+  logic                   run_same;
   logic                   los_cond;
   logic [LOS_CLEAR_W-1:0] quiet;
 
   always_comb begin
-    logic [7:0] differs;
-    differs  = data_q ^ {8{data_q[0]}};
-    run_tail = RUN_W'(1);
+    logic [7:0] tail_diff;
+    logic [7:0] lead_diff;
+    tail_diff = data_q ^ {8{data_q[0]}};
+    lead_diff = data_q ^ {8{run_bit}};
+    run_tail  = RUN_W'(1);
+    run_lead  = '0;
     for (int i = 1; i < 8; i++) begin
-      if ((differs & 8'((1 << (i + 1)) - 1)) == '0) run_tail = RUN_W'(i + 1);
+      if ((tail_diff & 8'((1 << (i + 1)) - 1)) == '0) run_tail = RUN_W'(i + 1);
+    end
+    for (int i = 0; i < 8; i++) begin
+      if ((lead_diff & ~8'((1 << (7 - i)) - 1)) == '0) run_lead = RUN_W'(i + 1);
     end
   end
 
-  assign los_cond = (cfg_i.los_bits != '0) && (run_len >= RUN_W'(cfg_i.los_bits));
+  assign run_same  = (data_q == {8{run_bit}});
+  assign run_total = run_same ? run_len + RUN_W'(8) : run_len + run_lead;
+  assign los_cond  = (cfg_i.los_bits != '0) && (run_total >= RUN_W'(cfg_i.los_bits));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -439,8 +450,8 @@ module cpd_rx_framer
       los_o   <= 1'b0;
       quiet   <= '0;
     end else begin
-      if (data_q == {8{run_bit}}) begin
-        run_len <= (run_len > RUN_W'((1 << RUN_W) - 9)) ? '1 : run_len + RUN_W'(8);
+      if (run_same) begin
+        run_len <= (run_len >= RUN_W'(256)) ? RUN_W'(256) : run_len + RUN_W'(8);
       end else begin
         run_bit <= data_q[0];
         run_len <= run_tail;

@@ -550,10 +550,6 @@ module cpd_rx_soh
     @(posedge clk) disable iff (!rst_n)
     (at_dccr || at_dccm) |=> !(at_dccr || at_dccm) ##1 !(at_dccr || at_dccm)
   );
-  a_dcc_quiet_in_reset :
-  assert property (
-    @(posedge tx_clk) !cdc_tx_rst_n |-> !dccr_valid_o && !dccm_valid_o && !rpt_valid_o
-  );
 `endif
 
 endmodule

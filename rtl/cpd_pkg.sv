@@ -288,6 +288,15 @@ package cpd_pkg;
     logic       rfi;
   } cpd_lo_pub_t;
 
+  // published per-position destuffer fields, read by the desynchronizer egress
+  typedef struct packed {
+    logic [15:0]        wbits;
+    logic signed [11:0] gap;
+    logic [7:0]         adj;
+    logic               cls;
+    logic [5:0]         since;
+  } cpd_desync_pub_t;
+
   // per-E1 selection, from the SNCP selector to the desynchronizer
   typedef struct packed {
     logic  valid;

@@ -163,9 +163,11 @@ def match_stream(received, source, search_limit, probe=64):
     received = np.asarray(received, np.uint8)
     if received.size < probe:
         return None
-    begin = 0
-    while begin + probe <= received.size and received[begin:begin + probe].all():
-        begin += 8
+    ones = np.packbits(received[:received.size // 8 * 8]) == 0xFF
+    data_bytes = np.nonzero(~ones)[0]
+    if data_bytes.size == 0:
+        return None
+    begin = 8 * int(data_bytes[0])
     if begin + probe > received.size:
         return None
     reference = source.bits(0, search_limit + received.size)

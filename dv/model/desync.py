@@ -1,0 +1,356 @@
+from dataclasses import dataclass
+
+import numpy as np
+
+CENTRE_BYTES = 13
+FILL_CENTRE = 2176
+AVAIL_MIN = 2
+AVAIL_MAX = 24
+P_NOM = 128 << 24
+P_MIN = 120 << 24
+P_MAX = 136 << 24
+CREDIT_64 = 29127
+CREDIT_66 = 30037
+LEAK_Q = 256
+KP_BASE = 7
+KI_BASE = 16
+EGRESS_LEAD = 512
+STORE_BYTES = 32
+ACC_MIN = -(1 << 19)
+ACC_MAX = (1 << 19) - 1
+T_MASK = (1 << 40) - 1
+
+
+def signed(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def sat_acc(value):
+    return max(ACC_MIN, min(ACC_MAX, value))
+
+
+def data_bits(mfi):
+    """Fixed data bits of a VC-12 byte, S1 and S2 excluded."""
+    if 2 <= mfi <= 33 or 37 <= mfi <= 68 or 72 <= mfi <= 103 or 108 <= mfi <= 138:
+        return 8
+    return 0
+
+
+def gap_correction(mfi, ptr):
+    block, q = divmod(mfi, 35)
+    nominal = 256 * block + min(256, 8 * max(0, q - 1))
+    v_bytes = (ptr + mfi) // 35 - ptr // 35
+    slots = mfi + v_bytes
+    return signed(16 * nominal - (((slots + 1) * 1820) >> 4), 12)
+
+
+def data_next_to_v(ptr):
+    return 1 <= ptr % 35 <= 32
+
+
+@dataclass
+class Published:
+    W: int = 0
+    R: int = 0
+    adj: int = 0
+    cls: int = 0
+    since: int = 0
+
+
+class Destuffer:
+    """C-12 destuffing of one position of one lane, with its store and published entry."""
+
+    def __init__(self):
+        self.seen = False
+        self.last_mfi = 0
+        self.last_frame = 0
+        self.waiting = True
+        self.c1_votes = 0
+        self.c2_votes = 0
+        self.partial = 0
+        self.stale = False
+        self.store = np.zeros(STORE_BYTES, np.uint8)
+        self.pub = Published()
+        self.restarts = 0
+
+    def _restart(self):
+        self.c1_votes = 0
+        self.c2_votes = 0
+        self.pub.since = 0
+        self.waiting = True
+        self.stale = self.pub.W % 8 != 0
+        self.restarts += 1
+
+    def _append(self, bits):
+        for bit in bits:
+            self.partial = ((self.partial << 1) | int(bit)) & 0xFF
+            self.pub.W = (self.pub.W + 1) & 0xFFFF
+            if self.pub.W % 8 == 0:
+                self.store[((self.pub.W >> 3) - 1) % STORE_BYTES] = self.partial
+                if self.stale:
+                    self.stale = False
+                else:
+                    self.pub.since = min(63, self.pub.since + 1)
+
+    def beat(self, mfi, data, frame, ptr, inc=False, dec=False):
+        if (not self.seen or mfi != (self.last_mfi + 1) % 140
+                or ((frame - self.last_frame) & 0xFFFF) >= 2):
+            self._restart()
+        self.seen = True
+        self.last_mfi = mfi
+        self.last_frame = frame
+        if inc:
+            self.pub.adj = (self.pub.adj + 1) & 0xFF
+            self.pub.cls = int(data_next_to_v((ptr - 1) % 140))
+        if dec:
+            self.pub.adj = (self.pub.adj - 1) & 0xFF
+            self.pub.cls = int(data_next_to_v(ptr))
+        if mfi == 0:
+            self.waiting = False
+            self.c1_votes = 0
+            self.c2_votes = 0
+        if not self.waiting:
+            if mfi in (36, 71, 106):
+                self.c1_votes += (data >> 7) & 1
+                self.c2_votes += (data >> 6) & 1
+            if mfi == 106 and self.c1_votes <= 1:
+                self._append([data & 1])
+            elif mfi == 107:
+                bits = [(data >> b) & 1 for b in range(7, -1, -1)]
+                self._append(bits if self.c2_votes <= 1 else bits[1:])
+            elif data_bits(mfi):
+                self._append([(data >> b) & 1 for b in range(7, -1, -1)])
+        self.pub.R = gap_correction(mfi, ptr)
+
+
+@dataclass
+class DesyncConfig:
+    leak_rate: int = 0
+    acq_frames: int = 16
+    kp_shift: int = 6
+    ki_shift: int = 12
+    acq_kp_shift: int = 3
+    acq_ki_shift: int = 8
+
+
+@dataclass
+class Nco:
+    run: int = 0
+    ais: int = 1
+    lane: int = 0
+    pos: int = 0
+    I: int = 0
+    T: int = 0
+    P: int = P_NOM
+    acc: int = 0
+    seen: int = 0
+    acq: int = 0
+    fbit: int = 0
+    lbit: int = 0
+    slips: int = 0
+
+
+class EgressLoop:
+    """One E1 of the egress side, steps 1 to 12 of a visit, bit for bit."""
+
+    def __init__(self, cfg=None):
+        self.cfg = cfg or DesyncConfig()
+        self.nco = Nco()
+
+    def _recentre(self, y, pos_y, pub):
+        s = self.nco
+        s.lane = y
+        s.pos = pos_y
+        if pub.since >= CENTRE_BYTES:
+            s.I = ((pub.W >> 3) - CENTRE_BYTES) & 0x1FFF
+            s.acc = 0
+            s.seen = pub.adj
+            s.acq = self.cfg.acq_frames
+            s.ais = 0
+            return True
+        s.ais = 1
+        return False
+
+    def visit(self, t, frame_bit, leak_bit, pos_a, pos_b, sel_b, squelch, pub_a, pub_b, stores):
+        """One visit; returns (stamp, byte) when a byte is issued, else None."""
+        s = self.nco
+        cfg = self.cfg
+        y = int(sel_b)
+        pos_y = pos_b if y else pos_a
+        pub_y = pub_b if y else pub_a
+        pub_x = pub_b if s.lane else pub_a
+
+        # path start
+        if not s.run:
+            s.T = ((t + 511) << 24) & T_MASK
+            s.P = P_NOM
+            s.acc = 0
+            s.run = 1
+            s.ais = 1
+            s.lane = y
+            s.pos = pos_y
+        elif s.pos != (pos_b if s.lane else pos_a):
+            s.P = P_NOM
+            s.acc = 0
+            s.ais = 1
+            s.lane = y
+            s.pos = pos_y
+
+        # squelch, AIS exit, hand-over
+        if squelch:
+            s.ais = 1
+            s.lane = y
+            s.pos = pos_y
+        elif s.ais:
+            self._recentre(y, pos_y, pub_y)
+        elif y != s.lane:
+            diff = signed((16 * pub_y.W - pub_y.R) - (16 * pub_x.W - pub_x.R), 20)
+            k = (diff + 64) >> 7
+            index_y = (s.I + k) & 0x1FFF
+            r = diff - 128 * k
+            avail = ((pub_y.W >> 3) - index_y) & 0x1FFF
+            s.lane = y
+            s.pos = pos_y
+            if AVAIL_MIN <= avail <= AVAIL_MAX and avail <= pub_y.since:
+                s.I = index_y
+                s.acc = sat_acc(s.acc + 256 * r)
+                s.seen = pub_y.adj
+            else:
+                s.ais = 1
+
+        # credit and slip
+        data_visit = not s.ais
+        if data_visit:
+            d = (pub_y.adj - s.seen) & 0xFF
+            credit = CREDIT_66 if pub_y.cls else CREDIT_64
+            if d == 1:
+                s.acc = sat_acc(s.acc - credit)
+            elif d == 255:
+                s.acc = sat_acc(s.acc + credit)
+            s.seen = pub_y.adj
+            avail = ((pub_y.W >> 3) - s.I) & 0x1FFF
+            if avail < AVAIL_MIN or avail > AVAIL_MAX:
+                s.slips += 1
+                data_visit = self._recentre(y, pos_y, pub_y)
+
+        # fill, error, loop filter, leak
+        if data_visit:
+            fill = 16 * signed(pub_y.W - 8 * s.I, 16) + signed((s.T >> 24) - t, 16)
+            error = ((fill - FILL_CENTRE) << 8) - s.acc
+            big = error << 16
+            if s.acq:
+                kp = cfg.acq_kp_shift + KP_BASE
+                ki = cfg.acq_ki_shift + KI_BASE
+            else:
+                kp = cfg.kp_shift + KP_BASE
+                ki = cfg.ki_shift + KI_BASE
+            s.P = max(P_MIN, min(P_MAX, s.P - (big >> ki)))
+            period = max(P_MIN, min(P_MAX, s.P - (big >> kp)))
+            if leak_bit != s.lbit:
+                if s.acc >= LEAK_Q:
+                    s.acc -= LEAK_Q
+                    s.T = (s.T - (1 << 24)) & T_MASK
+                elif s.acc <= -LEAK_Q:
+                    s.acc += LEAK_Q
+                    s.T = (s.T + (1 << 24)) & T_MASK
+        else:
+            s.seen = pub_y.adj
+            s.acc = 0
+            period = P_NOM
+
+        # issue
+        issued = None
+        stamp = ((s.T + (1 << 23)) >> 24) & 0xFFFF
+        if ((stamp - t) & 0xFFFF) < EGRESS_LEAD:
+            if data_visit:
+                byte = int(stores[s.lane][s.I % STORE_BYTES])
+                s.I = (s.I + 1) & 0x1FFF
+            else:
+                byte = 0xFF
+            s.T = (s.T + period) & T_MASK
+            issued = (stamp, byte)
+
+        # frame and leak bits
+        s.lbit = leak_bit
+        if frame_bit != s.fbit and s.acq:
+            s.acq -= 1
+        s.fbit = frame_bit
+        return issued
+
+
+class DropChain:
+    """One E1 of the small build from source E1 to egress stamps: C-12, TU-12 at a fixed VC-4 phase,
+    destuffer and egress loop, on the cycle grid of the transmit domain."""
+
+    FRAME = 2430
+    HALF = 1215
+
+    def __init__(self, source, pointer=70, local=0, visit_phase=5, cfg=None):
+        from .stm import Tu12Placer
+        from .vc12 import TU12_COLUMNS, Vc12Source
+
+        class Indexes:
+            def next(self):
+                return np.arange(140, dtype=np.uint8)
+
+        self.source = source
+        self.data = Tu12Placer(Vc12Source(source), pointer)
+        self.index = Tu12Placer(Indexes(), pointer)
+        self.columns = TU12_COLUMNS[local]
+        self.visit_phase = visit_phase
+        self.destuffer = Destuffer()
+        self.loop = EgressLoop(cfg)
+        self.frame = 0
+        self.out = []
+
+    def script(self, event, value=None):
+        self.data.script(event, value)
+        self.index.script(event, value)
+
+    @staticmethod
+    def ttb(cycle):
+        return (cycle * 2048 // 1215) & 0xFFFF
+
+    def _beats(self, frame):
+        phase = frame % 4
+        data = self.data.frame(phase)
+        index = self.index.frame(phase)
+        event = self.data.event if phase == 2 else None
+        mask = [False] + [True] * 35
+        if event == "dec":
+            mask[0] = True
+        if event == "inc":
+            mask[1] = False
+        beats = []
+        for i in range(36):
+            if not mask[i]:
+                continue
+            row, tucol = divmod(i, 4)
+            cycle = frame * self.FRAME + row * 270 + 9 + int(self.columns[tucol])
+            flags = (event == "inc" and i == 2, event == "dec" and i == 0)
+            beats.append((cycle, int(index[i]), int(data[i]), flags))
+        return beats
+
+    def run(self, frames):
+        for _ in range(frames):
+            frame = self.frame
+            start = frame * self.FRAME
+            events = [(c, 0, b) for c, *b in self._beats(frame)]
+            first = start + (self.visit_phase - start) % 63
+            events += [(c, 1, None) for c in range(first, start + self.FRAME, 63)]
+            events.sort(key=lambda item: (item[0], item[1]))
+            for cycle, kind, beat in events:
+                if kind == 0:
+                    mfi, data, (inc, dec) = beat
+                    self.destuffer.beat(mfi, data, frame & 0xFFFF, self.data.pointer, inc, dec)
+                    continue
+                half_frames = -(-cycle // self.HALF)
+                leak_bit = (half_frames >> self.loop.cfg.leak_rate) & 1
+                issued = self.loop.visit(
+                    self.ttb(cycle + 4), frame & 1, leak_bit, 0, 0, 0, 0,
+                    self.destuffer.pub, Published(), [self.destuffer.store, np.zeros(STORE_BYTES, np.uint8)])
+                if issued:
+                    self.out.append((cycle, issued[0], issued[1], self.loop.nco.acc))
+            self.frame += 1
+        return self.out

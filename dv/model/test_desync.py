@@ -1,0 +1,134 @@
+import sys
+from pathlib import Path
+
+import numpy as np
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+from model import E1Source, c12_map, match_stream  # noqa: E402
+from model.desync import (  # noqa: E402
+    DesyncConfig, Destuffer, DropChain, EgressLoop, Published, gap_correction, signed,
+)
+
+FRAME = 2430
+
+
+def unwrap16(values):
+    values = np.asarray(values, np.int64)
+    steps = (np.diff(values) + 32768) % 65536 - 32768
+    return np.concatenate([[values[0]], values[0] + np.cumsum(steps)])
+
+
+def ptp_over(cycles, values, window):
+    worst = 0.0
+    start = 0
+    for end in range(len(values)):
+        while cycles[end] - cycles[start] > window:
+            start += 1
+        worst = max(worst, float(values[start:end + 1].max() - values[start:end + 1].min()))
+    return worst
+
+
+def quantized_step(residual):
+    """Largest phase step in UI, on the 1/16 UI grid of the stamps."""
+    return float(np.round(np.abs(np.diff(residual))).max()) / 16
+
+
+def run_chain(ppm, frames, pointer=70, event_frame=None, event=None, cfg=None):
+    source = E1Source(5, ppm)
+    chain = DropChain(source, pointer=pointer, cfg=cfg)
+    if event_frame is None:
+        out = chain.run(frames)
+    else:
+        out = chain.run(event_frame)
+        chain.script(event)
+        out = chain.run(frames - event_frame)
+    cycles = np.array([o[0] for o in out])
+    stamps = np.array([o[1] for o in out])
+    data = np.array([o[2] for o in out], np.uint8)
+    acc = np.array([o[3] for o in out])
+    result = match_stream(np.unpackbits(data), source, 20000)
+    assert result is not None and result[3] is None, result
+    first = result[0] // 8
+    index = result[1] + 8 * np.arange(len(out) - first)
+    residual = unwrap16(stamps[first:]) - index * 16 / (1 + ppm * 1e-6)
+    return chain, cycles[first:], residual, acc[first:], result
+
+
+def test_gap_correction_table():
+    assert gap_correction(0, 0) == signed(-(1820 >> 4), 12)
+    assert gap_correction(34, 0) == signed(16 * 256 - ((35 * 1820) >> 4), 12)
+    assert gap_correction(35, 34) == signed(16 * 256 - ((37 * 1820) >> 4), 12)
+
+
+@pytest.mark.parametrize("count", [1023, 1024, 1025])
+def test_destuffer_bits(count):
+    rng = np.random.default_rng(count)
+    stuffer = Destuffer()
+    sent = []
+    for frame in range(3):
+        bits = rng.integers(0, 2, count).astype(np.uint8)
+        sent.append(bits)
+        vc12 = c12_map(bits, count)
+        for mfi in range(140):
+            stuffer.beat(mfi, int(vc12[mfi]), frame, 70)
+    assert stuffer.pub.W == 3 * count
+    written = (3 * count) // 8
+    expected = np.packbits(np.concatenate(sent)[:8 * written])
+    store = [stuffer.store[i % 32] for i in range(written - 16, written)]
+    assert list(store) == list(expected[written - 16:written])
+    assert stuffer.pub.since == min(63, written)
+
+
+def test_destuffer_restart_on_index_jump():
+    stuffer = Destuffer()
+    for mfi in range(50):
+        stuffer.beat(mfi, 0xAA, 0, 70)
+    assert stuffer.pub.since > 0
+    stuffer.beat(60, 0xAA, 0, 70)
+    assert stuffer.pub.since == 0 and stuffer.restarts == 2
+    stuffer.beat(61, 0xAA, 3, 70)
+    assert stuffer.restarts == 3
+
+
+def test_path_start_waits_for_centre_fill():
+    loop = EgressLoop(DesyncConfig())
+    store = np.arange(32, dtype=np.uint8)
+    young = Published(W=8 * 20, since=12)
+    assert loop.visit(1000, 0, 0, 5, 5, 0, 0, young, Published(), [store, store]) == (1511, 0xFF)
+    assert loop.nco.ais == 1 and loop.nco.run == 1
+    ready = Published(W=8 * 21, since=13)
+    stamp, byte = loop.visit(1139, 0, 0, 5, 5, 0, 0, ready, Published(), [store, store])
+    assert loop.nco.ais == 0 and loop.nco.acq == 16
+    assert byte == 21 - 13 and stamp == 1639
+
+
+@pytest.mark.parametrize("ppm", [0, 50, -50])
+def test_loop_delivers_every_bit_and_holds_jitter(ppm):
+    chain, cycles, residual, acc, result = run_chain(ppm, 520)
+    assert chain.loop.nco.slips == 0
+    late = cycles > 300 * FRAME
+    index = np.arange(late.sum())
+    slope, offset = np.polyfit(index, residual[late], 1)
+    detrended = residual[late] - (offset + slope * index)
+    jitter = ptp_over(cycles[late], detrended, 32 * FRAME) / 16
+    step = quantized_step(residual[late])
+    print(f"{ppm:+d} ppm: {result[2]} bits in order, jitter {jitter:.3f} UI p-p over 32 frames, step {step:.4f} UI")
+    assert jitter <= 0.25
+    assert step <= 0.125
+
+
+@pytest.mark.parametrize("pointer, event", [(70, "inc"), (50, "inc"), (50, "dec"), (20, "dec")])
+def test_leak_absorbs_one_adjustment(pointer, event):
+    chain, cycles, residual, acc, result = run_chain(20, 330, pointer, 200, event)
+    after = cycles > 200 * FRAME
+    step = quantized_step(residual[after])
+    pending = cycles[after & (np.abs(acc) >= 256)]
+    absorbed = pending.max() / FRAME - 200 if pending.size else 0.0
+    shift = residual[cycles > 280 * FRAME].mean() - residual[(cycles > 150 * FRAME) & ~after].mean()
+    print(f"pointer {pointer} {event}: largest step {step:.4f} UI, absorbed in {absorbed:.1f} frames, "
+          f"moved {shift / 16:+.2f} UI")
+    assert step <= 0.125
+    assert absorbed <= 64
+    assert 6.0 <= abs(shift) / 16 <= 9.0

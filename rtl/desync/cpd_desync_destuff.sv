@@ -1,0 +1,412 @@
+module cpd_desync_destuff
+  import cpd_pkg::*;
+#(
+  parameter int unsigned STORE_AW = E1_W + 2
+) (
+  input  logic                 clk,
+  input  logic                 rst_n,
+  input  logic [FRAME_W-1:0]   frame_i,
+  input  cpd_vc12_beat_t       beat_i,
+  input  logic                 store_re_i,
+  input  logic [STORE_AW-1:0]  store_raddr_i,
+  output logic [63:0]          store_rdata_o,
+  input  logic                 pub_re_i,
+  input  tpos_t                pub_raddr_i,
+  output cpd_desync_pub_t      pub_rdata_o,
+  output logic                 ready_o
+);
+
+  localparam int unsigned STORE_WORDS = E1S * 4;
+  localparam int unsigned MF_LAST = VC12_BYTES - 1;
+  localparam int unsigned BLOCK = 35;
+  localparam int unsigned SLOT_STEP = 1820;
+
+  typedef struct packed {
+    logic                 seen;
+    logic                 sync;
+    logic                 stale;
+    mfi_t                 exp_mfi;
+    logic [FRAME_W-1:0]   frame;
+    logic [1:0]           c1;
+    logic [1:0]           c2;
+    logic [6:0]           res;
+    logic [15:0]          wbits;
+    logic [63:0]          word;
+    logic [7:0]           adj;
+    logic                 cls;
+    logic [5:0]           since;
+  } state_t;
+
+  typedef struct packed {
+    logic               valid;
+    tpos_t              pos;
+    mfi_t               mfi;
+    byte_t              data;
+    logic               inc;
+    logic               dec;
+    tu_ptr_t            ptr;
+    logic [FRAME_W-1:0] frame;
+  } beat_t;
+
+  // decoded beat, independent of the position state
+  typedef struct packed {
+    beat_t              beat;
+    logic               data_byte;
+    logic               c_first;
+    logic               c_more;
+    logic               cls_inc;
+    logic               cls_dec;
+    logic [1:0]         block;
+    logic [5:0]         q;
+    logic [7:0]         slots;
+    logic signed [11:0] gap;
+  } dec_t;
+
+  // init sweep
+  logic  init_busy;
+  tpos_t init_idx;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_busy <= 1'b1;
+      init_idx  <= '0;
+    end else if (init_busy) begin
+      if (int'(init_idx) == int'(E1S) - 1) init_busy <= 1'b0;
+      init_idx <= init_idx + 1'b1;
+    end
+  end
+
+  assign ready_o = !init_busy;
+
+  function automatic logic [2:0] div35(input logic [8:0] x);
+    logic [2:0] n;
+    n = '0;
+    for (int i = 1; i < 8; i++) begin
+      if (int'(x) >= i * int'(BLOCK)) n = 3'(i);
+    end
+    return n;
+  endfunction
+
+  function automatic logic ptr_class(input logic [7:0] p);
+    logic [5:0] rem;
+    rem = 6'(int'(p) - int'(div35({1'b0, p})) * int'(BLOCK));
+    return (rem >= 6'd1) && (rem <= 6'd32);
+  endfunction
+
+  // stage 0: capture
+  beat_t s0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s0 <= '0;
+    end else begin
+      s0.valid <= beat_i.valid && !init_busy;
+      s0.pos   <= beat_i.pos;
+      s0.mfi   <= beat_i.mfi;
+      s0.data  <= beat_i.data;
+      s0.inc   <= beat_i.inc;
+      s0.dec   <= beat_i.dec;
+      s0.ptr   <= beat_i.ptr;
+      s0.frame <= frame_i;
+    end
+  end
+
+  // stage 1: decode index and pointer
+  dec_t        s1;
+  logic [2:0]  blk_w;
+  logic [2:0]  v_w;
+  logic [7:0]  ptr_prev;
+
+  always_comb begin
+    blk_w    = div35({1'b0, s0.mfi});
+    v_w      = div35(9'(s0.ptr) + 9'(s0.mfi)) - div35({1'b0, s0.ptr});
+    ptr_prev = (s0.ptr == '0) ? 8'(MF_LAST) : s0.ptr - 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1 <= '0;
+    end else begin
+      s1.beat      <= s0;
+      s1.block     <= blk_w[1:0];
+      s1.q         <= 6'(int'(s0.mfi) - int'(blk_w) * int'(BLOCK));
+      s1.slots     <= s0.mfi + 8'(v_w) + 8'd1;
+      s1.data_byte <= 1'b0;
+      s1.c_first   <= (s0.mfi == 8'd36);
+      s1.c_more    <= (s0.mfi == 8'd71) || (s0.mfi == 8'd106);
+      s1.cls_inc   <= ptr_class(ptr_prev);
+      s1.cls_dec   <= ptr_class(s0.ptr);
+      s1.gap       <= '0;
+    end
+  end
+
+  // stage 2: gap correction and state read
+  dec_t               s2;
+  logic [10:0]        bits_before;
+  logic [5:0]         q_clip;
+  logic signed [15:0] gap_full;
+  logic               state_re;
+  state_t             state_rdata;
+
+  always_comb begin
+    q_clip      = (s1.q > 6'd33) ? 6'd33 : ((s1.q < 6'd1) ? 6'd1 : s1.q);
+    bits_before = {s1.block, 8'd0} + {2'b00, q_clip - 6'd1, 3'b000};
+    gap_full    = 16'($signed({1'b0, bits_before, 4'b0000}))
+                - 16'($signed({1'b0, 20'((32'(s1.slots) * SLOT_STEP) >> 4)}));
+  end
+
+  assign state_re = s1.beat.valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2 <= '0;
+    end else begin
+      s2           <= s1;
+      s2.data_byte <= (s1.q >= 6'd2) && (s1.q <= 6'd33) && (s1.beat.mfi != 8'd106)
+                      && (s1.beat.mfi != 8'd107);
+      s2.gap       <= 12'(gap_full);
+    end
+  end
+
+  // stage 3: next state
+  logic   fwd_valid;
+  tpos_t  fwd_pos;
+  state_t fwd_state;
+  state_t cur;
+  state_t nxt;
+  logic   restart;
+  logic   sync_now;
+  logic [2:0]  c1_sum;
+  logic [2:0]  c2_sum;
+  logic [3:0]  nbits;
+  byte_t       value;
+  logic [14:0] combined;
+  logic [3:0]  total;
+  logic        complete;
+  byte_t       out_byte;
+  logic [2:0]  byte_slot;
+  logic [FRAME_W-1:0] frame_gap;
+  logic        store_we;
+  logic [STORE_AW-1:0] store_waddr;
+
+  always_comb begin
+    cur = (fwd_valid && (fwd_pos == s2.beat.pos)) ? fwd_state : state_rdata;
+    frame_gap = s2.beat.frame - cur.frame;
+    restart = !cur.seen || (s2.beat.mfi != cur.exp_mfi) || (frame_gap >= FRAME_W'(2));
+    nxt = cur;
+
+    // restart
+    if (restart) begin
+      nxt.sync  = 1'b0;
+      nxt.c1    = '0;
+      nxt.c2    = '0;
+      nxt.since = '0;
+      nxt.stale = (cur.wbits[2:0] != 3'd0);
+    end
+    if (s2.beat.mfi == '0) nxt.sync = 1'b1;
+    sync_now = nxt.sync;
+
+    // C bit votes
+    c1_sum = {1'b0, nxt.c1} + {2'b00, s2.beat.data[7]};
+    c2_sum = {1'b0, nxt.c2} + {2'b00, s2.beat.data[6]};
+    if (s2.c_first) begin
+      nxt.c1 = {1'b0, s2.beat.data[7]};
+      nxt.c2 = {1'b0, s2.beat.data[6]};
+    end else if (s2.c_more) begin
+      nxt.c1 = c1_sum[1:0];
+      nxt.c2 = c2_sum[1:0];
+    end
+
+    // data bits of this byte
+    nbits = 4'd0;
+    value = s2.beat.data;
+    if (sync_now) begin
+      if (s2.beat.mfi == 8'd106) begin
+        nbits = (c1_sum >= 3'd2) ? 4'd0 : 4'd1;
+        value = {7'd0, s2.beat.data[0]};
+      end else if (s2.beat.mfi == 8'd107) begin
+        nbits = (nxt.c2 >= 2'd2) ? 4'd7 : 4'd8;
+        value = (nxt.c2 >= 2'd2) ? {1'b0, s2.beat.data[6:0]} : s2.beat.data;
+      end else if (s2.data_byte) begin
+        nbits = 4'd8;
+      end
+    end
+
+    // byte assembly
+    case (nbits)
+      4'd1:    combined = {7'd0, cur.res, value[0]};
+      4'd7:    combined = {1'b0, cur.res, value[6:0]};
+      4'd8:    combined = {cur.res, value};
+      default: combined = {8'd0, cur.res};
+    endcase
+    total     = {1'b0, cur.wbits[2:0]} + nbits;
+    complete  = (total >= 4'd8);
+    out_byte  = 8'(combined >> (total - 4'd8));
+    byte_slot = cur.wbits[5:3];
+    if (complete) begin
+      nxt.res = 7'(combined & ((15'd1 << (total - 4'd8)) - 15'd1));
+    end else begin
+      nxt.res = 7'(combined);
+    end
+    nxt.wbits = cur.wbits + 16'(nbits);
+    if (complete) begin
+      if (byte_slot == 3'd0) begin
+        nxt.word = {56'd0, out_byte};
+      end else begin
+        nxt.word = cur.word;
+        nxt.word[byte_slot*8+:8] = out_byte;
+      end
+      if (nxt.stale) begin
+        nxt.stale = 1'b0;
+      end else if (nxt.since != 6'h3F) begin
+        nxt.since = nxt.since + 1'b1;
+      end
+    end
+
+    // adjustment count
+    if (s2.beat.inc && !s2.beat.dec) begin
+      nxt.adj = cur.adj + 1'b1;
+      nxt.cls = s2.cls_inc;
+    end else if (s2.beat.dec && !s2.beat.inc) begin
+      nxt.adj = cur.adj - 1'b1;
+      nxt.cls = s2.cls_dec;
+    end
+
+    nxt.seen    = 1'b1;
+    nxt.exp_mfi = (s2.beat.mfi == 8'(MF_LAST)) ? '0 : s2.beat.mfi + 1'b1;
+    nxt.frame   = s2.beat.frame;
+
+    store_we    = s2.beat.valid && complete;
+    store_waddr = {s2.beat.pos, cur.wbits[7:6]};
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fwd_valid <= 1'b0;
+      fwd_pos   <= '0;
+      fwd_state <= '0;
+    end else begin
+      fwd_valid <= s2.beat.valid;
+      fwd_pos   <= s2.beat.pos;
+      fwd_state <= nxt;
+    end
+  end
+
+  // state RAM
+  logic   state_we;
+  tpos_t  state_waddr;
+  state_t state_wdata;
+
+  always_comb begin
+    state_we    = init_busy || s2.beat.valid;
+    state_waddr = init_busy ? init_idx : s2.beat.pos;
+    state_wdata = init_busy ? '0 : nxt;
+  end
+
+  cpd_ram_1r1w #(
+    .WIDTH($bits(state_t)),
+    .DEPTH(E1S)
+  ) u_state (
+    .clk    (clk),
+    .we_i   (state_we),
+    .waddr_i(state_waddr),
+    .wdata_i(state_wdata),
+    .re_i   (state_re),
+    .raddr_i(s1.beat.pos),
+    .rdata_o(state_rdata)
+  );
+
+  // published RAM
+  logic            pub_we;
+  tpos_t           pub_waddr;
+  cpd_desync_pub_t pub_wdata;
+  cpd_desync_pub_t pub_ram_rdata;
+  logic            pub_bypass;
+  cpd_desync_pub_t pub_bypass_data;
+
+  always_comb begin
+    pub_we          = init_busy || s2.beat.valid;
+    pub_waddr       = init_busy ? init_idx : s2.beat.pos;
+    pub_wdata       = '0;
+    if (!init_busy) begin
+      pub_wdata.wbits = nxt.wbits;
+      pub_wdata.gap   = s2.gap;
+      pub_wdata.adj   = nxt.adj;
+      pub_wdata.cls   = nxt.cls;
+      pub_wdata.since = nxt.since;
+    end
+  end
+
+  cpd_ram_1r1w #(
+    .WIDTH($bits(cpd_desync_pub_t)),
+    .DEPTH(E1S)
+  ) u_pub (
+    .clk    (clk),
+    .we_i   (pub_we),
+    .waddr_i(pub_waddr),
+    .wdata_i(pub_wdata),
+    .re_i   (pub_re_i),
+    .raddr_i(pub_raddr_i),
+    .rdata_o(pub_ram_rdata)
+  );
+
+  // a read of the entry being written takes the new value, because the RAM returns garbage there
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pub_bypass      <= 1'b0;
+      pub_bypass_data <= '0;
+    end else begin
+      pub_bypass      <= pub_re_i && pub_we && (pub_waddr == pub_raddr_i);
+      pub_bypass_data <= pub_wdata;
+    end
+  end
+
+  assign pub_rdata_o = pub_bypass ? pub_bypass_data : pub_ram_rdata;
+
+  // drop store
+  logic [63:0] store_ram_rdata;
+  logic        store_bypass;
+  logic [63:0] store_bypass_data;
+
+  cpd_ram_1r1w #(
+    .WIDTH(64),
+    .DEPTH(STORE_WORDS)
+  ) u_store (
+    .clk    (clk),
+    .we_i   (store_we),
+    .waddr_i(store_waddr),
+    .wdata_i(nxt.word),
+    .re_i   (store_re_i),
+    .raddr_i(store_raddr_i),
+    .rdata_o(store_ram_rdata)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      store_bypass      <= 1'b0;
+      store_bypass_data <= '0;
+    end else begin
+      store_bypass      <= store_re_i && store_we && (store_waddr == store_raddr_i);
+      store_bypass_data <= nxt.word;
+    end
+  end
+
+  assign store_rdata_o = store_bypass ? store_bypass_data : store_ram_rdata;
+
+`ifndef SYNTHESIS
+  a_beat_known: assert property (@(posedge clk) disable iff (!rst_n)
+    !$isunknown(beat_i.valid));
+  a_beat_range: assert property (@(posedge clk) disable iff (!rst_n)
+    beat_i.valid |-> (int'(beat_i.pos) < int'(E1S)) && (int'(beat_i.mfi) < int'(VC12_BYTES))
+                     && (int'(beat_i.ptr) < int'(VC12_BYTES)));
+  a_data_in_sync: assert property (@(posedge clk) disable iff (!rst_n)
+    (s2.beat.valid && (nbits != 4'd0)) |-> sync_now);
+  a_wbits_step: assert property (@(posedge clk) disable iff (!rst_n)
+    s2.beat.valid |-> (nxt.wbits - cur.wbits) <= 16'd8);
+  a_since_reset: assert property (@(posedge clk) disable iff (!rst_n)
+    (s2.beat.valid && restart) |-> (nxt.since <= 6'd1));
+  a_no_beat_in_init: assert property (@(posedge clk) disable iff (!rst_n)
+    init_busy |-> !s0.valid);
+`endif
+
+endmodule

@@ -1,0 +1,600 @@
+module cpd_desync_egress
+  import cpd_pkg::*;
+#(
+  parameter int unsigned STORE_AW = E1_W + 2
+) (
+  input  logic                clk,
+  input  logic                rst_n,
+  input  cpd_cfg_desync_t     cfg_i,
+  input  cpd_tx_time_t        tm_i,
+  input  cpd_sncp_sel_t       sel_i,
+  output logic                pub_re_o,
+  output tpos_t               pub_a_raddr_o,
+  output tpos_t               pub_b_raddr_o,
+  input  cpd_desync_pub_t     pub_a_i,
+  input  cpd_desync_pub_t     pub_b_i,
+  output logic                store_a_re_o,
+  output logic                store_b_re_o,
+  output logic [STORE_AW-1:0] store_raddr_o,
+  input  logic [63:0]         store_a_i,
+  input  logic [63:0]         store_b_i,
+  output e1_t                 slot_o,
+  output logic                valid_o,
+  output byte_t               data_o,
+  output stamp_t              stamp_o,
+  output logic                slip_o,
+  output logic                visit_o,
+  output e1_t                 visit_e1_o,
+  output logic [REG_DATA_W-1:0] visit_status_o,
+  output logic                ready_o
+);
+
+  localparam int unsigned FRAC = 24;
+  localparam int unsigned RD_W = 13;
+  localparam int unsigned ACC_W = 20;
+  localparam int unsigned T_W = 16 + FRAC;
+  localparam int unsigned CENTRE_BYTES = 13;
+  localparam int unsigned FILL_CENTRE = CENTRE_BYTES * 128 + EGRESS_LEAD;
+  localparam int signed AVAIL_MIN = 2;
+  localparam int signed AVAIL_MAX = 24;
+  localparam logic [31:0] P_NOM = 32'h8000_0000;
+  localparam logic [31:0] P_MIN = 32'h7800_0000;
+  localparam logic [31:0] P_MAX = 32'h8800_0000;
+  localparam int signed CREDIT_64 = 29127;
+  localparam int signed CREDIT_66 = 30037;
+  localparam int signed LEAK_Q = 256;
+  localparam int unsigned KP_BASE = 7;
+  localparam int unsigned KI_BASE = 16;
+  localparam int signed ACC_MAX = (1 << (ACC_W - 1)) - 1;
+  localparam int signed ACC_MIN = -(1 << (ACC_W - 1));
+
+  typedef logic [RD_W-1:0] rd_t;
+  typedef logic signed [ACC_W-1:0] acc_t;
+
+  typedef struct packed {
+    logic                run;
+    logic                ais;
+    logic                lane;
+    tpos_t               pos;
+    rd_t                 rd;
+    logic [T_W-1:0]      t;
+    logic [31:0]         p;
+    acc_t                acc;
+    logic [7:0]          seen;
+    logic [7:0]          acq;
+    logic                fbit;
+    logic                lbit;
+  } nco_t;
+
+  // one visit as it moves down the pipeline
+  typedef struct packed {
+    logic                valid;
+    e1_t                 e1;
+    tpos_t               pos_a;
+    tpos_t               pos_b;
+    logic                sel_b;
+    logic                squelch;
+    logic                fbit;
+    logic                lbit;
+    logic                fresh;
+    logic                data;
+    logic                slip;
+    cpd_desync_pub_t     py;
+    nco_t                st;
+  } visit_t;
+
+  function automatic acc_t acc_sat(input logic signed [ACC_W+1:0] v);
+    if (v > (ACC_W + 2)'(ACC_MAX)) return acc_t'(ACC_MAX);
+    if (v < (ACC_W + 2)'(ACC_MIN)) return acc_t'(ACC_MIN);
+    return acc_t'(v);
+  endfunction
+
+  function automatic logic [31:0] p_clamp(input logic signed [47:0] v);
+    if (v > $signed({16'd0, P_MAX})) return P_MAX;
+    if (v < $signed({16'd0, P_MIN})) return P_MIN;
+    return v[31:0];
+  endfunction
+
+  function automatic rd_t avail_of(input logic [15:0] wbits, input rd_t rd);
+    return rd_t'(wbits[15:3]) - rd;
+  endfunction
+
+  function automatic logic avail_ok(input rd_t avail);
+    return ($signed(avail) >= RD_W'(AVAIL_MIN)) && ($signed(avail) <= RD_W'(AVAIL_MAX));
+  endfunction
+
+  // init sweep
+  logic init_busy;
+  e1_t  init_idx;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_busy <= 1'b1;
+      init_idx  <= '0;
+    end else if (init_busy) begin
+      if (int'(init_idx) == int'(E1S) - 1) init_busy <= 1'b0;
+      init_idx <= init_idx + 1'b1;
+    end
+  end
+
+  assign ready_o = !init_busy;
+
+  // half-frame count for the leak
+  logic [7:0] half_frames;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      half_frames <= '0;
+    end else if ((tm_i.pos.row == ROW_W'(0) && tm_i.pos.col == '0)
+                 || (tm_i.pos.row == ROW_W'(4) && int'(tm_i.pos.col) == 135 * int'(N))) begin
+      half_frames <= half_frames + 1'b1;
+    end
+  end
+
+  // E0: reads
+  nco_t   nco_rdata;
+  visit_t v0;
+
+  assign pub_re_o      = sel_i.valid;
+  assign pub_a_raddr_o = sel_i.pos_a;
+  assign pub_b_raddr_o = sel_i.pos_b;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      v0 <= '0;
+    end else begin
+      v0         <= '0;
+      v0.valid   <= sel_i.valid && !init_busy;
+      v0.e1      <= sel_i.e1;
+      v0.pos_a   <= sel_i.pos_a;
+      v0.pos_b   <= sel_i.pos_b;
+      v0.sel_b   <= sel_i.sel_b;
+      v0.squelch <= sel_i.squelch;
+      v0.fbit    <= tm_i.frame[0];
+      v0.lbit    <= half_frames[cfg_i.leak_rate];
+    end
+  end
+
+  // E1: path start and corrected fills
+  visit_t          v1;
+  logic [19:0]     cy_q;
+  logic [19:0]     cx_q;
+  cpd_desync_pub_t py_w;
+  cpd_desync_pub_t px_w;
+  tpos_t           pos_y_w;
+  tpos_t           pos_x_w;
+  nco_t            st1_w;
+  logic            start_w;
+
+  always_comb begin
+    py_w    = v0.sel_b ? pub_b_i : pub_a_i;
+    px_w    = nco_rdata.lane ? pub_b_i : pub_a_i;
+    pos_y_w = v0.sel_b ? v0.pos_b : v0.pos_a;
+    pos_x_w = nco_rdata.lane ? v0.pos_b : v0.pos_a;
+    start_w = !nco_rdata.run || (nco_rdata.pos != pos_x_w);
+    st1_w   = nco_rdata;
+    if (start_w) begin
+      st1_w.p    = P_NOM;
+      st1_w.acc  = '0;
+      st1_w.run  = 1'b1;
+      st1_w.ais  = 1'b1;
+      st1_w.lane = v0.sel_b;
+      st1_w.pos  = pos_y_w;
+    end
+    if (!nco_rdata.run) begin
+      st1_w.rd   = '0;
+      st1_w.seen = '0;
+      st1_w.acq  = '0;
+      st1_w.fbit = 1'b0;
+      st1_w.lbit = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      v1   <= '0;
+      cy_q <= '0;
+      cx_q <= '0;
+    end else begin
+      v1       <= v0;
+      v1.fresh <= !nco_rdata.run;
+      v1.py    <= py_w;
+      v1.st    <= st1_w;
+      cy_q     <= {py_w.wbits, 4'd0} - 20'($signed(py_w.gap));
+      cx_q     <= {px_w.wbits, 4'd0} - 20'($signed(px_w.gap));
+    end
+  end
+
+  // E2: hand-over arithmetic
+  visit_t            v2;
+  logic signed [19:0] diff_w;
+  logic signed [12:0] bytes_w;
+  logic signed [7:0]  resid_q;
+  rd_t                rd_ho_q;
+  rd_t                rd_rc_q;
+
+  always_comb begin
+    diff_w  = $signed(cy_q - cx_q);
+    bytes_w = 13'((diff_w + 20'sd64) >>> 7);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      v2      <= '0;
+      resid_q <= '0;
+      rd_ho_q <= '0;
+      rd_rc_q <= '0;
+    end else begin
+      v2      <= v1;
+      resid_q <= 8'(diff_w - (20'(bytes_w) <<< 7));
+      rd_ho_q <= v1.st.rd + rd_t'(bytes_w);
+      rd_rc_q <= rd_t'(v1.py.wbits[15:3]) - rd_t'(CENTRE_BYTES);
+    end
+  end
+
+  // E3: squelch, AIS exit and hand-over
+  visit_t v3;
+  nco_t   st3_w;
+  rd_t    avail_ho_w;
+  logic   since_ok_w;
+  tpos_t  pos_y2_w;
+
+  always_comb begin
+    pos_y2_w   = v2.sel_b ? v2.pos_b : v2.pos_a;
+    avail_ho_w = avail_of(v2.py.wbits, rd_ho_q);
+    since_ok_w = (v2.py.since >= 6'(CENTRE_BYTES));
+    st3_w      = v2.st;
+    if (v2.squelch) begin
+      st3_w.ais  = 1'b1;
+      st3_w.lane = v2.sel_b;
+      st3_w.pos  = pos_y2_w;
+    end else if (v2.st.ais) begin
+      st3_w.lane = v2.sel_b;
+      st3_w.pos  = pos_y2_w;
+      if (since_ok_w) begin
+        st3_w.rd   = rd_rc_q;
+        st3_w.acc  = '0;
+        st3_w.seen = v2.py.adj;
+        st3_w.acq  = cfg_i.acq_frames;
+        st3_w.ais  = 1'b0;
+      end
+    end else if (v2.sel_b != v2.st.lane) begin
+      st3_w.lane = v2.sel_b;
+      st3_w.pos  = pos_y2_w;
+      if (avail_ok(avail_ho_w) && ($signed(avail_ho_w) <= $signed({7'd0, v2.py.since}))) begin
+        st3_w.rd   = rd_ho_q;
+        st3_w.acc  = acc_sat((ACC_W + 2)'(v2.st.acc) + ((ACC_W + 2)'(resid_q) <<< 8));
+        st3_w.seen = v2.py.adj;
+      end else begin
+        st3_w.ais = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      v3 <= '0;
+    end else begin
+      v3    <= v2;
+      v3.st <= st3_w;
+    end
+  end
+
+  // E4: credit and slip test
+  visit_t      v4;
+  nco_t        st4_w;
+  logic [7:0]  adj_diff_w;
+  logic signed [ACC_W+1:0] credit_w;
+  rd_t         avail_w;
+  logic        slip_w;
+  rd_t         rd_rc4_q;
+
+  always_comb begin
+    st4_w      = v3.st;
+    adj_diff_w = v3.py.adj - v3.st.seen;
+    credit_w   = v3.py.cls ? (ACC_W + 2)'(CREDIT_66) : (ACC_W + 2)'(CREDIT_64);
+    avail_w    = avail_of(v3.py.wbits, v3.st.rd);
+    slip_w     = 1'b0;
+    st4_w.seen = v3.py.adj;
+    if (v3.st.ais) begin
+      st4_w.acc = '0;
+    end else begin
+      if (adj_diff_w == 8'd1) begin
+        st4_w.acc = acc_sat((ACC_W + 2)'(v3.st.acc) - credit_w);
+      end else if (adj_diff_w == 8'hFF) begin
+        st4_w.acc = acc_sat((ACC_W + 2)'(v3.st.acc) + credit_w);
+      end
+      slip_w = !avail_ok(avail_w);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      v4       <= '0;
+      rd_rc4_q <= '0;
+    end else begin
+      v4       <= v3;
+      v4.st    <= st4_w;
+      v4.slip  <= v3.valid && slip_w;
+      rd_rc4_q <= rd_t'(v3.py.wbits[15:3]) - rd_t'(CENTRE_BYTES);
+    end
+  end
+
+  // E5: slip re-centre
+  visit_t v5;
+  nco_t   st5_w;
+
+  always_comb begin
+    st5_w = v4.st;
+    if (v4.slip) begin
+      if (v4.py.since >= 6'(CENTRE_BYTES)) begin
+        st5_w.rd   = rd_rc4_q;
+        st5_w.acc  = '0;
+        st5_w.seen = v4.py.adj;
+        st5_w.acq  = cfg_i.acq_frames;
+      end else begin
+        st5_w.ais = 1'b1;
+        st5_w.acc = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      v5     <= '0;
+      slip_o <= 1'b0;
+    end else begin
+      v5      <= v4;
+      v5.st   <= st5_w;
+      v5.data <= !st5_w.ais;
+      slip_o  <= v4.slip;
+    end
+  end
+
+  // E6: fill
+  visit_t              v6;
+  ttb_t                now_q;
+  logic signed [20:0]  fill_q;
+  logic [T_W-1:0]      t6_w;
+  logic [15:0]         store_bits_w;
+  logic [15:0]         lead_w;
+
+  always_comb begin
+    t6_w         = v5.fresh ? {tm_i.ttb + 16'(EGRESS_LEAD - 1), FRAC'(0)} : v5.st.t;
+    store_bits_w = v5.py.wbits - {v5.st.rd, 3'b000};
+    lead_w       = t6_w[T_W-1:FRAC] - tm_i.ttb;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      v6     <= '0;
+      now_q  <= '0;
+      fill_q <= '0;
+    end else begin
+      v6      <= v5;
+      v6.st.t <= t6_w;
+      now_q   <= tm_i.ttb;
+      fill_q  <= 21'($signed({store_bits_w, 4'd0})) + 21'($signed(lead_w));
+    end
+  end
+
+  // E7: error
+  visit_t             v7;
+  ttb_t               now7_q;
+  logic signed [31:0] err_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      v7     <= '0;
+      now7_q <= '0;
+      err_q  <= '0;
+    end else begin
+      v7     <= v6;
+      now7_q <= now_q;
+      err_q  <= ((32'(fill_q) - 32'(FILL_CENTRE)) <<< 8) - 32'(v6.st.acc);
+    end
+  end
+
+  // E8: loop filter shifts
+  visit_t             v8;
+  ttb_t               now8_q;
+  logic signed [47:0] big_w;
+  logic [4:0]         kp_w;
+  logic [4:0]         ki_w;
+  logic signed [47:0] prop_q;
+  logic signed [47:0] psub_q;
+
+  always_comb begin
+    big_w = 48'(err_q) <<< 16;
+    if (v7.st.acq != 8'd0) begin
+      kp_w = 5'(cfg_i.acq_kp_shift) + 5'(KP_BASE);
+      ki_w = 5'(cfg_i.acq_ki_shift) + 5'(KI_BASE);
+    end else begin
+      kp_w = 5'(cfg_i.kp_shift) + 5'(KP_BASE);
+      ki_w = 5'(cfg_i.ki_shift) + 5'(KI_BASE);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      v8     <= '0;
+      now8_q <= '0;
+      prop_q <= '0;
+      psub_q <= '0;
+    end else begin
+      v8     <= v7;
+      now8_q <= now7_q;
+      prop_q <= big_w >>> kp_w;
+      psub_q <= $signed({16'd0, v7.st.p}) - (big_w >>> ki_w);
+    end
+  end
+
+  // E9: integral word and the period for this visit
+  visit_t             v9;
+  ttb_t               now9_q;
+  logic [31:0]        p9_w;
+  logic signed [47:0] pesub_q;
+
+  always_comb begin
+    p9_w = v8.data ? p_clamp(psub_q) : v8.st.p;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      v9      <= '0;
+      now9_q  <= '0;
+      pesub_q <= '0;
+    end else begin
+      v9      <= v8;
+      v9.st.p <= p9_w;
+      now9_q  <= now8_q;
+      pesub_q <= v8.data ? $signed({16'd0, p9_w}) - prop_q : $signed({16'd0, P_NOM});
+    end
+  end
+
+  // E10: leak
+  visit_t         v10;
+  ttb_t           now10_q;
+  logic [31:0]    pe_q;
+  nco_t           st10_w;
+
+  always_comb begin
+    st10_w = v9.st;
+    if (v9.data && (v9.lbit != v9.st.lbit)) begin
+      if (v9.st.acc >= acc_t'(LEAK_Q)) begin
+        st10_w.acc = v9.st.acc - acc_t'(LEAK_Q);
+        st10_w.t   = v9.st.t - (T_W'(1) << FRAC);
+      end else if (v9.st.acc <= -acc_t'(LEAK_Q)) begin
+        st10_w.acc = v9.st.acc + acc_t'(LEAK_Q);
+        st10_w.t   = v9.st.t + (T_W'(1) << FRAC);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      v10     <= '0;
+      now10_q <= '0;
+      pe_q    <= '0;
+    end else begin
+      v10     <= v9;
+      v10.st  <= st10_w;
+      now10_q <= now9_q;
+      pe_q    <= p_clamp(pesub_q);
+    end
+  end
+
+  // E11: stamp and issue
+  visit_t      v11;
+  stamp_t      stamp_w;
+  logic        issue_w;
+  stamp_t      stamp_q;
+  logic        issue_q;
+  logic [31:0] pe11_q;
+  tpos_t       pos11_w;
+
+  always_comb begin
+    stamp_w = stamp_t'((v10.st.t + (T_W'(1) << (FRAC - 1))) >> FRAC);
+    issue_w = v10.valid && ((stamp_w - now10_q) < 16'(EGRESS_LEAD));
+    pos11_w = v10.st.pos;
+  end
+
+  assign store_a_re_o  = issue_w && v10.data && !v10.st.lane;
+  assign store_b_re_o  = issue_w && v10.data && v10.st.lane;
+  assign store_raddr_o = {pos11_w, v10.st.rd[4:3]};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      v11     <= '0;
+      stamp_q <= '0;
+      issue_q <= 1'b0;
+      pe11_q  <= '0;
+    end else begin
+      v11     <= v10;
+      stamp_q <= stamp_w;
+      issue_q <= issue_w;
+      pe11_q  <= pe_q;
+    end
+  end
+
+  // E12: byte, state write-back
+  nco_t        st12_w;
+  byte_t       byte_w;
+  logic [63:0] word_w;
+  logic        nco_we;
+  e1_t         nco_waddr;
+  nco_t        nco_wdata;
+
+  always_comb begin
+    word_w = v11.st.lane ? store_b_i : store_a_i;
+    byte_w = v11.data ? word_w[v11.st.rd[2:0]*8+:8] : 8'hFF;
+    st12_w = v11.st;
+    if (issue_q) begin
+      st12_w.t = v11.st.t + T_W'(pe11_q);
+      if (v11.data) st12_w.rd = v11.st.rd + 1'b1;
+    end
+    st12_w.lbit = v11.lbit;
+    if ((v11.fbit != v11.st.fbit) && (v11.st.acq != 8'd0)) st12_w.acq = v11.st.acq - 1'b1;
+    st12_w.fbit = v11.fbit;
+    nco_we    = init_busy || v11.valid;
+    nco_waddr = init_busy ? init_idx : v11.e1;
+    nco_wdata = init_busy ? '0 : st12_w;
+  end
+
+  cpd_ram_1r1w #(
+    .WIDTH($bits(nco_t)),
+    .DEPTH(E1S)
+  ) u_nco (
+    .clk    (clk),
+    .we_i   (nco_we),
+    .waddr_i(nco_waddr),
+    .wdata_i(nco_wdata),
+    .re_i   (sel_i.valid),
+    .raddr_i(sel_i.e1),
+    .rdata_o(nco_rdata)
+  );
+
+  // E13: port
+  e1_t  slot_pipe [13];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < 13; i++) slot_pipe[i] <= '0;
+      valid_o        <= 1'b0;
+      data_o         <= '0;
+      stamp_o        <= '0;
+      visit_o        <= 1'b0;
+      visit_e1_o     <= '0;
+      visit_status_o <= '0;
+    end else begin
+      slot_pipe[0] <= sel_i.e1;
+      for (int i = 1; i < 13; i++) slot_pipe[i] <= slot_pipe[i-1];
+      valid_o        <= issue_q;
+      data_o         <= byte_w;
+      stamp_o        <= stamp_q;
+      visit_o        <= v11.valid;
+      visit_e1_o     <= v11.e1;
+      visit_status_o <= {st12_w.p[31:16], 8'(avail_of(v11.py.wbits, v11.st.rd)), 5'd0, st12_w.lane,
+                         (st12_w.acq != 8'd0), st12_w.ais};
+    end
+  end
+
+  assign slot_o = slot_pipe[12];
+
+`ifndef SYNTHESIS
+  a_rotation: assert property (@(posedge clk) disable iff (!rst_n)
+    (sel_i.valid && $past(sel_i.valid)) |->
+      (int'(sel_i.e1) == ((int'($past(sel_i.e1)) + 1) % int'(E1S))));
+  a_slot_latency: assert property (@(posedge clk) disable iff (!rst_n)
+    v11.valid |-> (v11.e1 == slot_pipe[11]));
+  a_issue_window: assert property (@(posedge clk) disable iff (!rst_n)
+    issue_w |-> ((stamp_w - now10_q) >= 16'(EGRESS_LEAD - EGRESS_WINDOW)));
+  a_period_range: assert property (@(posedge clk) disable iff (!rst_n)
+    v11.valid |-> (pe11_q >= P_MIN) && (pe11_q <= P_MAX));
+  a_store_one_read: assert property (@(posedge clk) disable iff (!rst_n)
+    !(store_a_re_o && store_b_re_o));
+  a_data_avail: assert property (@(posedge clk) disable iff (!rst_n)
+    (v11.valid && v11.data && issue_q) |-> avail_ok(avail_of(v11.py.wbits, v11.st.rd)));
+`endif
+
+endmodule

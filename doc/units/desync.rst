@@ -39,8 +39,9 @@ The asynchronous C-12 of ITU-T G.707 puts data in these VC-12 bytes (``mfi`` zer
      - POH and fixed stuff
      - 0
 
-Bit 7 of a byte is first in time. C1 and C2 are bits 7 and 6 of bytes 36, 71 and 106. S1 carries data when at
-most one of the three C1 bits is 1, and S2 likewise with C2. The data bits are appended to the position's bit
+Bit 7 of a byte is first in time. C1 and C2 are bits 7 and 6 of bytes 36, 71 and 106. The votes restart at
+byte 36 of every multiframe. S1 carries data when at most one of the three C1 bits is 1, and S2 likewise with
+C2. The data bits are appended to the position's bit
 stream in order and each completed byte is written to the store.
 
 A beat restarts the position when any of the following holds: the position has not been seen since reset, its
@@ -54,7 +55,8 @@ left the index sequence unbroken, because the beats of a running position are ne
 Published fields
 ~~~~~~~~~~~~~~~~
 
-Every beat rewrites the published entry of its position with the fields below, taken after the beat.
+Every beat rewrites the published entry of its position with the fields below, taken after the beat. A visit
+sees the entry as left by every beat presented at least 3 cycles before ``sel_i`` presents the visit.
 
 .. list-table::
    :header-rows: 1
@@ -99,7 +101,7 @@ Loop arithmetic
 
 The egress visit of E1 e starts in the cycle in which ``sel_i`` carries e. The visit reads the E1's NCO state,
 the published entry of ``sel_i.pos_a`` in lane A and that of ``sel_i.pos_b`` in lane B. Its byte, if any,
-reaches ``trib_*_o`` exactly 10 cycles later. Every sum below is exact in the stated width. A shift right is
+reaches ``trib_*_o`` exactly 13 cycles later. Every sum below is exact in the stated width. A shift right is
 arithmetic (floor). A difference written ``(a - b) mod 2^k`` is reinterpreted as a signed k-bit number where
 it is compared with a signed bound.
 
@@ -180,7 +182,7 @@ Constants
 Visit inputs
 ~~~~~~~~~~~~
 
-``t`` is the value of ``trib_time`` 6 cycles before the visit reaches the port. The frame bit is
+``t`` is the value of ``trib_time`` 7 cycles before the visit reaches the port. The frame bit is
 ``tm_i.frame[0]`` and the leak bit is bit ``leak_rate`` of an 8-bit count of half frames, both taken in the
 cycle in which ``sel_i`` carries the visit. The half-frame count is zero after reset and increments in every
 cycle in which ``tm_i.pos`` is row 0, column 0 or row 4, column 135 x N. ``y = sel_i.sel_b`` is the copy to
@@ -215,8 +217,8 @@ it continues at step 11 with the byte 0xFF. Otherwise it is a data visit:
 6. Slip. ``avail = ((W_y >> 3) - I) mod 2^13``. If ``avail`` < 2 or ``avail`` > 24, ``slip_o`` pulses and a
    re-centre is asked for. If it is refused the visit becomes an AIS visit as above.
 7. Fill. ``fill = 16 ((W_y - 8 I) mod 2^16) + ((T[39:24] - t) mod 2^16)``, both terms signed.
-8. Error. ``e = ((fill - 2176) << 8) - acc``. ``E = e << 16`` (a 46-bit signed value, so ``E`` is the error
-   in TTB units with 24 fractional bits).
+8. Error. ``e = ((fill - 2176) << 8) - acc`` and ``E = e << 16``, which is the error in TTB units with 24
+   fractional bits. Both are exact.
 9. Loop filter. If ``acq`` is not 0 the shifts are ``kp = acq_kp_shift + 7`` and ``ki = acq_ki_shift + 16``,
    otherwise ``kp = kp_shift + 7`` and ``ki = ki_shift + 16``. ``P = clamp(P - (E >> ki), P_MIN, P_MAX)``,
    then ``Pe = clamp(P - (E >> kp), P_MIN, P_MAX)`` with the new ``P``.
@@ -239,7 +241,7 @@ Issue rule
 
 Because ``Pe`` is at least 120 and the TTB advances by 106 or 107 between two visits of an E1, at most one
 byte becomes due per visit and the issue test in step 11 always finds ``(stamp - t)`` between 404 and 511.
-At the port, where ``trib_time`` has advanced by at most 11 further units, every issued byte satisfies
+At the port, where ``trib_time`` has advanced by at most 12 further units, every issued byte satisfies
 
 ``384 <= (trib_out_stamp - trib_time) mod 2^16 < 512``
 

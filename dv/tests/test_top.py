@@ -13,6 +13,9 @@ import top_sim
     ("reset_rx_west", 200),
     ("reset_rx_east", 200),
     ("reset_tx", 200),
+    ("pointer_leak", 260),
+    ("pointer_events", 200),
+    ("msp_switch", 200),
 ])
 def test_small(case, frames):
     top_sim.run(case, n=1, seed=7, frames=frames)

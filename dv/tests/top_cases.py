@@ -14,6 +14,7 @@ import regs  # noqa: E402
 from apb import Apb  # noqa: E402
 from harness import Harness, unwrap16, window_ptp  # noqa: E402
 from model import BitShifter, E1Source, StmBuilder, StmParser, match_stream  # noqa: E402
+from model.desync import DropChain  # noqa: E402
 from model.sdh import Geometry  # noqa: E402
 
 N = int(os.environ.get("CPD_N", "1"))
@@ -527,3 +528,135 @@ async def reset_tx(dut):
     for e in active:
         _, data, _ = h.egress_bytes(e)
         check_segments(data, west[e], f"egress E1 {e} after the transmit reset", 15 * 256)
+
+
+def settled_residual(cycles, stamps, begin, fit_from, fit_to):
+    """Egress phase against a straight line fitted over a quiet span, in sixteenths of a UI."""
+    cycles = cycles[begin:]
+    times = unwrap16(stamps[begin:]).astype(float)
+    index = np.arange(times.size)
+    span = (cycles >= fit_from) & (cycles < fit_to)
+    slope, offset = np.polyfit(index[span], times[span], 1)
+    return cycles, times - (offset + slope * index)
+
+
+def model_shift(pointer, kind, before=120, after=84):
+    """Egress phase move of the model loop for one TU-12 adjustment, in sixteenths of a UI."""
+    source = E1Source(5, 0.0)
+    chain = DropChain(source, pointer=pointer)
+    chain.run(before)
+    chain.script(kind)
+    out = chain.run(after)
+    cycles = np.array([o[0] for o in out])
+    stamps = np.array([o[1] for o in out])
+    data = np.array([o[2] for o in out], np.uint8)
+    begin = match_stream(np.unpackbits(data), source, 20000)[0] // 8
+    event = before * FC
+    cycles, residual = settled_residual(cycles, stamps, begin, event - 36 * FC, event)
+    return residual[cycles >= event + 72 * FC].mean()
+
+
+@cocotb.test()
+async def pointer_leak(dut):
+    """One TU-12 adjustment reaches the egress in steps of at most 1/8 UI and is absorbed within 64 frames."""
+    h, apb, host, active, west, builder_w, builder_e = await drop_setup(dut, 61, rx_w_ppm=0.0, rx_e_ppm=0.0)
+    probes = active[:8]
+    events = {e: ("inc" if i % 2 else "dec") for i, e in enumerate(probes)}
+    h.start_capture(keep_lines=False)
+    await h.run_frames(100)
+    while builder_w.number % 4:
+        await h.run_frames(1)
+    for e, kind in events.items():
+        builder_w.script_tu(e, kind)
+    event_cycle = h.cycle()
+    await h.run_frames(84)
+    h.stop()
+    worst_step = 0.0
+    for e, kind in events.items():
+        cycles, data, stamps = h.egress_bytes(e)
+        bits = np.unpackbits(data.astype(np.uint8))
+        begin, at, matched, _ = check_bits(bits, west[e], f"egress E1 {e}", 120 * 256)
+        cycles, residual = settled_residual(cycles, stamps, begin // 8, event_cycle - 36 * FC, event_cycle)
+        after = cycles >= event_cycle
+        step = float(np.round(np.abs(np.diff(residual[after]))).max()) / UI
+        final = residual[cycles >= event_cycle + 72 * FC].mean()
+        late = residual[(cycles >= event_cycle + 66 * FC)]
+        settle = float(np.abs(late - final).max()) / UI
+        pointer = (13 * e) % 140
+        expected = model_shift(pointer, kind)
+        dut._log.info(f"E1 {e} TU-12 {kind} at pointer {pointer}: largest step {step:.4f} UI, moved "
+                      f"{final / UI:+.2f} UI (model {expected / UI:+.2f} UI), within {settle:.3f} UI of it "
+                      f"after 66 frames")
+        assert abs(final - expected) <= UI, f"E1 {e}: moved {final / UI:+.2f} UI, model {expected / UI:+.2f} UI"
+        worst_step = max(worst_step, step)
+        assert step <= 0.125, f"E1 {e}: phase step {step:.4f} UI"
+        assert 5.5 <= abs(final) / UI <= 9.5, f"E1 {e}: output moved {final / UI:+.2f} UI for one adjustment"
+        assert (final > 0) == (kind == "inc"), f"E1 {e}: output moved the wrong way for a TU-12 {kind}"
+        assert settle <= 0.25, f"E1 {e}: still moving {settle:.3f} UI after 66 frames"
+    dut._log.info(f"pointer leak: largest step {worst_step:.4f} UI")
+
+
+@cocotb.test()
+async def pointer_events(dut):
+    """AU-4 increment right after an NDF, AU-4 and TU-12 adjustments in one frame, an H4 sequence error."""
+    h, apb, host, active, west, builder_w, builder_e = await drop_setup(dut, 81, rx_w_ppm=5.0, rx_e_ppm=-5.0)
+    counters = host.counters
+    h.start_capture(keep_lines=False)
+    await h.run_frames(60)
+    names = {"inc": counters.ptr_inc(0, 0), "dec": counters.ptr_dec(0, 0), "ndf": counters.ptr_ndf(0, 0)}
+    before = {k: await host.counter(v) for k, v in names.items()}
+    frame = builder_w.number + 1
+    builder_w.au4s[0].pending += [("ndf", 600), ("inc", None)]
+    while builder_w.number < frame + 12:
+        await h.run_frames(1)
+    while builder_w.number % 4:
+        await h.run_frames(1)
+    builder_w.script_au(0, "dec")
+    for e in active[::3]:
+        builder_w.script_tu(e, "inc")
+    await h.run_frames(12)
+    builder_w.vc4s[0].h4_error.add(builder_w.vc4s[0].number + 1)
+    await h.run_frames(40)
+    after = {k: await host.counter(v) for k, v in names.items()}
+    h.stop()
+    delta = {k: after[k] - before[k] for k in names}
+    dut._log.info(f"AU-4 pointer counters of west slot 0: {delta}")
+    assert delta == {"inc": 1, "dec": 1, "ndf": 1}, f"counted {delta}"
+    for e in active:
+        _, data, _ = h.egress_bytes(e)
+        check_segments(data, west[e], f"egress E1 {e}", 20 * 256)
+
+
+@cocotb.test()
+async def msp_switch(dut):
+    """Working line lost in the middle of a TU-12 multiframe; MSP moves and the E1s resume within 8 frames."""
+    h, apb, host, active, west, builder_w, builder_e = await drop_setup(dut, 91, rx_w_ppm=7.0, rx_e_ppm=-7.0)
+    await apb.write(regs.MSP, 1)
+    for slot in range(N):
+        await host.set_xc("a", slot, regs.XC_MSP, slot)
+    await host.commit()
+    h.start_capture(keep_lines=False)
+    await h.run_frames(60)
+    assert not (await apb.read(regs.GLOBAL_STS)) & 1, "MSP already on east"
+    while builder_w.number % 4 != 2:
+        await h.run_frames(1)
+    builder_w.los = True
+    lost = h.cycle()
+    switched = None
+    while switched is None:
+        status = await apb.read(regs.GLOBAL_STS)
+        if status & 1:
+            switched = h.cycle()
+        assert h.cycle() - lost < 10 * FC, "MSP did not move to east within 10 frames of the loss"
+    await h.run_frames(30)
+    h.stop()
+    dut._log.info(f"MSP moved {(switched - lost) / FC:.2f} frames after the west line went dark")
+    worst = 0.0
+    for e in active:
+        cycles, data, _ = h.egress_bytes(e)
+        segments = check_segments(data, west[e], f"egress E1 {e}", 10 * 256, slack=64)
+        resumed = [s for s in segments if cycles[s[0]] > lost]
+        if resumed:
+            worst = max(worst, (cycles[resumed[0][0]] - lost) / FC)
+    dut._log.info(f"protected E1s resumed at most {worst:.2f} frames after the loss")
+    assert worst <= 8 + (switched - lost) / FC, f"E1s resumed {worst:.2f} frames after the loss"

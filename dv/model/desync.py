@@ -108,6 +108,7 @@ class Destuffer:
             self.pub.cls = int(data_next_to_v(ptr))
         if mfi == 0:
             self.waiting = False
+        if mfi == 36:
             self.c1_votes = 0
             self.c2_votes = 0
         if not self.waiting:
@@ -281,7 +282,11 @@ class EgressLoop:
 
 class DropChain:
     """One E1 of the small build from source E1 to egress stamps: C-12, TU-12 at a fixed VC-4 phase,
-    destuffer and egress loop, on the cycle grid of the transmit domain."""
+    destuffer and egress loop, on the cycle grid of the transmit domain.
+
+    A beat is seen by visits presented 3 or more cycles after it, and t is the TTB 6 cycles after the visit
+    is presented (7 before its byte reaches the port).
+    """
 
     FRAME = 2430
     HALF = 1215
@@ -336,7 +341,7 @@ class DropChain:
         for _ in range(frames):
             frame = self.frame
             start = frame * self.FRAME
-            events = [(c, 0, b) for c, *b in self._beats(frame)]
+            events = [(c + 3, 0, b) for c, *b in self._beats(frame)]
             first = start + (self.visit_phase - start) % 63
             events += [(c, 1, None) for c in range(first, start + self.FRAME, 63)]
             events.sort(key=lambda item: (item[0], item[1]))
@@ -348,7 +353,7 @@ class DropChain:
                 half_frames = -(-cycle // self.HALF)
                 leak_bit = (half_frames >> self.loop.cfg.leak_rate) & 1
                 issued = self.loop.visit(
-                    self.ttb(cycle + 4), frame & 1, leak_bit, 0, 0, 0, 0,
+                    self.ttb(cycle + 6), frame & 1, leak_bit, 0, 0, 0, 0,
                     self.destuffer.pub, Published(), [self.destuffer.store, np.zeros(STORE_BYTES, np.uint8)])
                 if issued:
                     self.out.append((cycle, issued[0], issued[1], self.loop.nco.acc))

@@ -58,7 +58,7 @@ module cpd_mapper_builder
   localparam int unsigned CENTRE16 = CENTRE_BITS * 16;
   localparam int unsigned DEADBAND16 = 8;
   localparam int unsigned DELTA_MAX = 511;
-  localparam int unsigned STARVE16 = 448;
+  localparam int unsigned STARVE16 = 384;
 
   // TUG-3 null pointer indication, SS bits sent as 10
   localparam byte_t NPI_H1 = 8'h9B;
@@ -84,6 +84,7 @@ module cpd_mapper_builder
     logic            c1;
     logic            c2;
     logic            ais;
+    logic            starved;
     logic            ndf;
     logic [1:0]      bip;
     logic [7:0]      rei_cnt;
@@ -454,26 +455,33 @@ module cpd_mapper_builder
   logic [FILL_W-1:0] s7_arrived16;
 
   assign s7_reads     = (s7_kind == K_DATA) || (s7_kind == K_S1) || (s7_kind == K_S2);
-  assign s7_ais       = (s7_kind == K_V5) ? s7_loss : (s7_st.ais || s7_loss);
   assign s7_starving  = (s7_delta >= DELTA_W'(STARVE16));
   assign s7_arrived   = {s7_wcnt - 1'b1, 3'b000} + ((RD_W'(s7_delta) + RD_W'(8)) >> 4);
   assign s7_arrived16 = {s7_wcnt - 1'b1, 7'b0000000} + FILL_W'(s7_delta) - FILL_W'(CENTRE16);
 
+  // The store is re-centred only at V5, because the centre holds for that phase of the multiframe and
+  // the fill dips by up to about 30 bits while a block is read. A new path or an overflow sends ones
+  // for the rest of its VC-12 instead.
   always_comb begin
+    s7_ais      = 1'b0;
     s7_recentre = 1'b0;
     s7_slip     = 1'b0;
     s7_starve   = 1'b0;
-    if (s7_eq && !s7_ais) begin
-      if (s7_new_path) begin
-        s7_recentre = 1'b1;
-      end else if (s7_kind == K_V5) begin
-        s7_recentre = s7_st.ais;
-      end else if (s7_reads) begin
-        if (s7_over || (s7_under && !s7_starving)) begin
-          s7_recentre = 1'b1;
-          s7_slip     = 1'b1;
-        end else if (s7_under) begin
-          s7_starve = 1'b1;
+    if (s7_eq) begin
+      if (s7_kind == K_V5) begin
+        s7_ais      = s7_loss;
+        s7_recentre = !s7_loss && (s7_st.ais || s7_new_path);
+      end else begin
+        s7_ais = s7_st.ais || s7_loss || s7_new_path;
+        if (!s7_ais && s7_reads) begin
+          // an underflow sends ones and waits for data rather than repeating bits already sent
+          if (s7_over) begin
+            s7_ais  = 1'b1;
+            s7_slip = 1'b1;
+          end else if (s7_under) begin
+            s7_starve = 1'b1;
+            s7_slip   = !s7_st.starved && !s7_starving;
+          end
         end
       end
     end
@@ -579,6 +587,8 @@ module cpd_mapper_builder
     if (s8_new_path) s8_next.slips = '0;
     if (s8_slip) s8_next.slips = s8_next.slips + 1'b1;
     if (s8_eq && s8_kind != K_V5) s8_next.ais = s8_ais;
+    if (s8_eq && (s8_kind == K_DATA || s8_kind == K_S1 || s8_kind == K_S2))
+      s8_next.starved = s8_starve;
 
     case (s8_kind)
       K_VPTR: begin
@@ -599,12 +609,10 @@ module cpd_mapper_builder
 
       K_V5: begin
         if (s8_eq) begin
-          if (s8_new_path || (s8_st.rei_sel_b != s8_sel_b) || (s8_st.rei_pos != s8_sel_pos)) begin
-            s8_next.rei_cnt = s8_pub.bip_cnt;
-          end else if (s8_pub.bip_cnt != s8_st.rei_cnt) begin
-            s8_rei          = 1'b1;
-            s8_next.rei_cnt = s8_st.rei_cnt + 1'b1;
-          end
+          // a new source only reloads the last-seen count, so a switch never shows as errors
+          s8_rei = !s8_new_path && (s8_st.rei_sel_b == s8_sel_b) && (s8_st.rei_pos == s8_sel_pos) &&
+              (s8_pub.bip_cnt != s8_st.rei_cnt);
+          s8_next.rei_cnt = s8_pub.bip_cnt;
           s8_next.rei_sel_b = s8_sel_b;
           s8_next.rei_pos = s8_sel_pos;
           s8_data = {s8_st.bip, s8_rei, s8_pub.rfi, V5_LABEL_ASYNC, s8_pub.rdi};
@@ -747,7 +755,13 @@ module cpd_mapper_builder
   assert property (@(posedge clk) disable iff (!rst_n) s5_eq |-> (int'(add_rsp_i.e1) < int'(E1S)));
 
   a_recentre_excl :
-  assert property (@(posedge clk) disable iff (!rst_n) !(s7_recentre && s7_starve));
+  assert property (@(posedge clk) disable iff (!rst_n) !(s7_recentre && (s7_starve || s7_ais)));
+
+  a_recentre_at_v5 :
+  assert property (@(posedge clk) disable iff (!rst_n) s7_recentre |-> (s7_kind == K_V5));
+
+  a_slip_on_read :
+  assert property (@(posedge clk) disable iff (!rst_n) s7_slip |-> (s7_eq && s7_reads));
 
   a_slip_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(slip_o));

@@ -4,7 +4,8 @@ module cpd_mapper_ingress
     parameter int unsigned WCNT_W = 8,
     parameter int unsigned IDLE_W = 8,
     parameter int unsigned WORD_W = 64,
-    parameter int unsigned BREAK_HOLD = 3
+    parameter int unsigned BREAK_HOLD = 3,
+    parameter int unsigned FRESH_BYTES = 8
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
@@ -27,14 +28,16 @@ module cpd_mapper_ingress
   localparam int unsigned WORD_BYTES = WORD_W / 8;
   localparam int unsigned PART_W = WORD_W - 8;
   localparam int unsigned HOLD_W = $clog2(BREAK_HOLD + 1);
+  localparam int unsigned FRESH_W = $clog2(FRESH_BYTES);
 
   // ingress-owned state of one E1
   typedef struct packed {
-    logic [WCNT_W-1:0] wcnt;
-    logic [IDLE_W-1:0] idle;
-    logic              loss;
-    stamp_t            stamp;
-    logic [PART_W-1:0] part;
+    logic [WCNT_W-1:0]  wcnt;
+    logic [IDLE_W-1:0]  idle;
+    logic               loss;
+    logic [FRESH_W-1:0] fresh;
+    stamp_t             stamp;
+    logic [PART_W-1:0]  part;
   } ing_state_t;
 
   // published to the builder
@@ -150,13 +153,34 @@ module cpd_mapper_ingress
     if (v2_byte_q) begin
       state_new.wcnt  = state_old.wcnt + 1'b1;
       state_new.idle  = '0;
-      state_new.loss  = 1'b0;
       state_new.stamp = v2_stamp_q;
       state_new.part  = word_new[PART_W-1:0];
+      // loss clears only once the store holds fresh bytes beyond the builder's re-centre point
+      if (state_old.loss) begin
+        if (state_old.fresh == FRESH_W'(FRESH_BYTES - 1)) begin
+          state_new.loss = 1'b0;
+        end else begin
+          state_new.fresh = state_old.fresh + 1'b1;
+        end
+      end
     end else begin
       if (state_old.idle != '1) state_new.idle = state_old.idle + 1'b1;
-      state_new.loss = (state_new.idle >= cfg_i.loss_visits);
+      if (state_new.idle >= cfg_i.loss_visits) begin
+        state_new.loss  = 1'b1;
+        state_new.fresh = '0;
+      end
     end
+  end
+
+  // an E1 starts lost after reset, so nothing left in its store from before the reset is sent
+  ing_state_t state_reset;
+  ing_pub_t   pub_reset;
+
+  always_comb begin
+    state_reset      = '0;
+    state_reset.loss = 1'b1;
+    pub_reset        = '0;
+    pub_reset.loss   = 1'b1;
   end
 
   // RAM ports
@@ -176,10 +200,10 @@ module cpd_mapper_ingress
 
   assign state_we      = init_i || v2_q;
   assign state_waddr   = init_i ? init_addr_i : v2_e1_q;
-  assign state_wdata   = init_i ? '0 : STATE_W'(state_new);
+  assign state_wdata   = init_i ? STATE_W'(state_reset) : STATE_W'(state_new);
   assign pub_we        = state_we;
   assign pub_waddr     = state_waddr;
-  assign pub_wdata     = init_i ? '0 : PUB_W'(pub_new);
+  assign pub_wdata     = init_i ? PUB_W'(pub_reset) : PUB_W'(pub_new);
   assign store_we_lo   = v2_q && !init_i && v2_byte_q && !state_old.wcnt[3];
   assign store_we_hi   = v2_q && !init_i && v2_byte_q && state_old.wcnt[3];
 

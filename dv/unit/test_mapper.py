@@ -1,0 +1,818 @@
+"""Mapper unit test: E1 sources on the ingress bus, an identity add table, and an independent demapper."""
+
+import os
+import random
+import sys
+from pathlib import Path
+
+import cocotb
+import pytest
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge
+
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
+
+N = int(os.environ.get("CPD_N", "1"))
+
+
+def clog2(x):
+    return (x - 1).bit_length()
+
+
+E1S = 63 * N
+COLS = 270 * N
+SOH_COLS = 9 * N
+FRAME = 9 * COLS
+E1_W = clog2(E1S)
+COL_W = clog2(COLS)
+SLOT_W = clog2(N) if N > 1 else 1
+STEP = 2048 // N
+MAP_LAT = 16
+BREAK_HOLD = 3
+TU_PTR = 105
+TBL_J2_TX = 2
+TBL_MAPPER = 11
+TBL_BAD = 5
+
+TM_FIELDS = [("fs", 1), ("row", 4), ("col", COL_W), ("slot", SLOT_W), ("mf", 2), ("frame", 16),
+             ("sec", 1), ("ttb", 16), ("ttb_tick", 1), ("trib_slot", E1_W)]
+BEAT_FIELDS = [("fs", 1), ("row", 4), ("col", COL_W), ("slot", SLOT_W), ("soh", 1), ("hptr", 1),
+               ("pl", 1), ("j1", 1), ("data", 8), ("au_ais", 1), ("squelch", 1), ("renew", 1),
+               ("mf_valid", 1), ("mf", 2), ("vc4_col", 9), ("vc4_row", 4)]
+REQ_FIELDS = [("valid", 1), ("write", 1), ("tbl", 4), ("index", 16), ("wdata", 32)]
+RSP_FIELDS = [("ready", 1), ("err", 1), ("rdata", 32)]
+
+
+def pack(fields, values):
+    word = 0
+    for name, width in fields:
+        word = (word << width) | (values.get(name, 0) & ((1 << width) - 1))
+    return word
+
+
+def unpack(fields, word):
+    out = {}
+    for name, width in reversed(fields):
+        out[name] = word & ((1 << width) - 1)
+        word >>= width
+    return out
+
+
+def ttb_at(cycle):
+    return (cycle * STEP) // 1215
+
+
+def bip2(data):
+    acc = 0
+    for b in data:
+        acc ^= b
+    odd = ((acc >> 7) ^ (acc >> 5) ^ (acc >> 3) ^ (acc >> 1)) & 1
+    even = ((acc >> 6) ^ (acc >> 4) ^ (acc >> 2) ^ acc) & 1
+    return (odd << 1) | even
+
+
+# G.707 byte interleave of the VC-4: POH, two fixed stuff columns, then three TUG-3s byte
+# interleaved, each starting with an NPI column and a fixed stuff column, then seven TUG-2s
+# byte interleaved, each of three TU-12s byte interleaved, four columns per TU-12.
+def vc4_column(col):
+    if col == 0:
+        return ("poh",)
+    if col < 3:
+        return ("stuff",)
+    tug3 = (col - 3) % 3
+    inner = (col - 3) // 3
+    if inner == 0:
+        return ("npi",)
+    if inner == 1:
+        return ("stuff",)
+    tug2 = (inner - 2) % 7
+    within = (inner - 2) // 7
+    return ("tu", tug3, tug2, within % 3, within // 3)
+
+
+COLUMN = [vc4_column(c) for c in range(261)]
+
+
+class E1Source:
+    """One E1 on its own clock, bit times in sixteenths of a nominal UI on the TTB."""
+
+    def __init__(self, e1, ppm, phase, seed):
+        self.e1 = e1
+        self.period = 16.0 / (1.0 + ppm * 1e-6)
+        self.phase = phase
+        self.rng = random.Random(seed)
+        self.next = 0
+        self.data = []
+        self.stopped = False
+
+    def byte(self, n):
+        while len(self.data) <= n:
+            self.data.append(self.rng.randrange(256))
+        return self.data[n]
+
+    def ready(self, now):
+        return now >= self.phase + 8 * (self.next + 1) * self.period
+
+    def stamp(self, n):
+        return int(self.phase + 8 * n * self.period) & 0xFFFF
+
+
+class Bench:
+    def __init__(self, dut, seed, ppms, equip, loss_visits=32):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.cycle = 0
+        self.slot_offset = self.rng.randrange(E1S)
+        self.sources = []
+        for e in range(E1S):
+            ppm = ppms[e] if e < len(ppms) else 0.0
+            self.sources.append(E1Source(e, ppm, self.rng.uniform(0, 2000), seed * 1000 + e))
+        self.accepted = [[] for _ in range(E1S)]
+        self.equip = equip
+        self.bip_a = [0] * E1S
+        self.bip_b = [0] * E1S
+        self.rdi_a = [0] * E1S
+        self.rfi_a = [0] * E1S
+        self.sel_b = [0] * E1S
+        self.loss_visits = loss_visits
+        self.rst_n = 0
+        self.in_reset = True
+        self.init_left = 0
+        self.hold = 0
+        self.last_slot = None
+        self.break_at = {}
+        self.beats = []
+        self.seq_err_cycles = []
+        self.slip_cycles = []
+        self.reset_cycles = []
+        self.releases = []
+        self.host_queue = []
+        self.host_current = None
+        self.host_results = []
+        self.busy_cycles = []
+        self.commit_at = set()
+        self.events = {}
+
+    def at(self, cycle, action):
+        self.events.setdefault(cycle, []).append(action)
+
+    def drive_static(self):
+        dut = self.dut
+        dut.loss_visits.value = self.loss_visits
+        dut.equip.value = sum(1 << e for e in range(E1S) if self.equip[e])
+        dut.bip_a.value = sum(v << (8 * e) for e, v in enumerate(self.bip_a))
+        dut.bip_b.value = sum(v << (8 * e) for e, v in enumerate(self.bip_b))
+        dut.rdi_a.value = sum(1 << e for e in range(E1S) if self.rdi_a[e])
+        dut.rfi_a.value = sum(1 << e for e in range(E1S) if self.rfi_a[e])
+        dut.rdi_b.value = 0
+        dut.rfi_b.value = 0
+        dut.sel_b.value = sum(1 << e for e in range(E1S) if self.sel_b[e])
+
+    def timing(self, cycle):
+        fpos = cycle % FRAME
+        frame = cycle // FRAME
+        row, col = divmod(fpos, COLS)
+        ttb = ttb_at(cycle)
+        return pack(TM_FIELDS, {
+            "fs": int(fpos == 0), "row": row, "col": col, "slot": col % N, "mf": frame % 4,
+            "frame": frame & 0xFFFF, "sec": int(fpos == 0 and frame % 8000 == 0),
+            "ttb": ttb & 0xFFFF, "ttb_tick": int(ttb != ttb_at(cycle - 1)) if cycle else 0,
+            "trib_slot": cycle % E1S})
+
+    def ingress(self, cycle):
+        """Visit of this cycle, and whether the mapper takes it by the documented rules."""
+        if cycle in self.break_at:
+            self.slot_offset = (self.slot_offset + self.break_at[cycle]) % E1S
+        slot = (cycle + self.slot_offset) % E1S
+        broken = self.last_slot is not None and slot != (self.last_slot + 1) % E1S
+        held = self.hold > 0
+        taken = not self.in_reset and self.init_left == 0 and not broken and not held
+        if broken:
+            self.hold = BREAK_HOLD
+        elif held:
+            self.hold -= 1
+        self.last_slot = slot
+        if self.in_reset or self.init_left:
+            self.last_slot = None
+            self.init_left = max(0, self.init_left - 1)
+        src = self.sources[slot]
+        now = cycle * STEP / 1215.0
+        if broken or held:
+            # an ignored visit carries a byte that is not part of the E1, so taking it would show
+            return pack_ing(slot, 1, 0x5A, self.rng.randrange(1 << 16))
+        if src.stopped:
+            while src.ready(now):
+                src.next += 1
+            return pack_ing(slot, 0, 0, 0)
+        if src.ready(now):
+            n = src.next
+            src.next += 1
+            if taken:
+                self.accepted[slot].append((n, cycle))
+            return pack_ing(slot, 1, src.byte(n), src.stamp(n))
+        return pack_ing(slot, 0, 0, 0)
+
+    def host_step(self, rsp):
+        if self.host_current is not None and rsp["ready"]:
+            # the request stays valid through the cycle in which ready is seen
+            self.host_results.append((self.host_current, rsp["err"], rsp["rdata"], self.cycle))
+            write, tbl, index, wdata = self.host_current
+            self.host_current = None
+            return pack(REQ_FIELDS, {"valid": 1, "write": write, "tbl": tbl, "index": index, "wdata": wdata})
+        if self.host_current is None and self.host_queue:
+            self.host_current = self.host_queue.pop(0)
+        if self.host_current is None:
+            return 0
+        write, tbl, index, wdata = self.host_current
+        return pack(REQ_FIELDS, {"valid": 1, "write": write, "tbl": tbl, "index": index, "wdata": wdata})
+
+    async def run(self, cycles):
+        dut = self.dut
+        rsp = {"ready": 0, "err": 0, "rdata": 0}
+        for _ in range(cycles):
+            await FallingEdge(dut.clk)
+            cycle = self.cycle
+            if self.rst_n:
+                beat = int(dut.beat_bits.value)
+                self.beats.append((cycle, beat))
+                if int(dut.seq_err.value):
+                    self.seq_err_cycles.append(cycle)
+                if int(dut.slip.value):
+                    self.slip_cycles.append(cycle)
+                if int(dut.commit_busy.value):
+                    self.busy_cycles.append(cycle)
+                rsp = unpack(RSP_FIELDS, int(dut.rsp_bits.value))
+            for action in self.events.pop(cycle, []):
+                action(self)
+            dut.rst_n.value = self.rst_n
+            dut.tm_bits.value = self.timing(cycle)
+            dut.ing_bits.value = self.ingress(cycle)
+            dut.req_bits.value = self.host_step(rsp) if self.rst_n else 0
+            dut.commit.value = int(cycle in self.commit_at)
+            self.cycle += 1
+
+
+def pack_ing(slot, valid, data, stamp):
+    return (((slot << 1 | valid) << 8 | data) << 16) | stamp
+
+
+def reset(bench, length=5):
+    """Hold reset for LENGTH cycles from now; the RAM clear then ignores 4 x 63N visits."""
+    def assert_reset(b):
+        b.rst_n = 0
+        b.in_reset = True
+        b.reset_cycles.append(b.cycle)
+
+    def release(b):
+        b.rst_n = 1
+        b.in_reset = False
+        b.init_left = 4 * E1S
+        b.last_slot = None
+        b.hold = 0
+        b.releases.append(b.cycle)
+
+    assert_reset(bench)
+    bench.at(bench.cycle + length, release)
+
+
+# demapper ----------------------------------------------------------------------------------
+
+class Vc12:
+    def __init__(self, frame, ndf, ptr, ss):
+        self.frame = frame
+        self.ndf = ndf
+        self.ptr = ptr
+        self.ss = ss
+        self.data = []
+        self.cycles = []
+
+
+def parse_beats(beats, start_cycle, end_cycle, errors):
+    """Check the frame layout and split TU-12 bytes per position, in time order."""
+    per_pos = [[] for _ in range(E1S)]
+    for cycle, word in beats:
+        if cycle < start_cycle + MAP_LAT or cycle >= end_cycle:
+            continue
+        b = unpack(BEAT_FIELDS, word)
+        src = cycle - MAP_LAT
+        fpos = src % FRAME
+        frame = src // FRAME
+        row, col = divmod(fpos, COLS)
+        if (b["row"], b["col"], b["slot"], b["fs"]) != (row, col, col % N, int(fpos == 0)):
+            errors.append(f"cycle {cycle}: position {b['row']},{b['col']} expected {row},{col}")
+            continue
+        if col < SOH_COLS:
+            if b["pl"] or b["j1"] or b["data"] or b["soh"] != int(row != 3) or b["hptr"] != int(row == 3):
+                errors.append(f"cycle {cycle}: overhead byte flags or data wrong {b}")
+            continue
+        vcol = (col - SOH_COLS) // N
+        slot = col % N
+        if not b["pl"] or b["vc4_col"] != vcol or b["vc4_row"] != row or b["j1"] != int(vcol == 0 and row == 0):
+            errors.append(f"cycle {cycle}: payload labels wrong {b}, column {vcol} row {row}")
+        if not b["mf_valid"] or b["mf"] != frame % 4 or b["au_ais"] or b["squelch"] or b["renew"]:
+            errors.append(f"cycle {cycle}: side band wrong {b}")
+        kind = COLUMN[vcol]
+        if kind[0] == "npi":
+            want = {0: 0x9B, 1: 0xE0}.get(row, 0)
+            if b["data"] != want:
+                errors.append(f"cycle {cycle}: NPI byte {b['data']:#x} expected {want:#x}")
+        elif kind[0] != "tu":
+            if b["data"] != 0:
+                errors.append(f"cycle {cycle}: {kind[0]} byte {b['data']:#x} not zero")
+        else:
+            _, k, l, m, tucol = kind
+            pos = slot * 63 + k * 21 + l * 3 + m
+            per_pos[pos].append((frame, row * 4 + tucol, b["data"], cycle))
+    return per_pos
+
+
+def split_vc12(tu_bytes, errors, pos):
+    """TU-12 pointer interpretation with a fixed-pointer expectation, VC-12 assembly."""
+    vc12s = []
+    v1 = None
+    ptr = None
+    current = None
+    ndf = 0
+    frames = {}
+    for frame, idx, data, cycle in tu_bytes:
+        frames.setdefault(frame, []).append((idx, data, cycle))
+    for frame in sorted(frames):
+        entries = frames[frame]
+        if [e[0] for e in entries] != list(range(36)):
+            current = None
+            v1 = None
+            continue
+        mf = frame % 4
+        for idx, data, cycle in entries:
+            if idx == 0:
+                if mf == 0:
+                    v1 = data
+                elif mf == 1 and v1 is not None:
+                    ndf = v1 >> 4
+                    ss = (v1 >> 2) & 3
+                    ptr = ((v1 & 3) << 8) | data
+                    if ndf not in (0b0110, 0b1001) or ss != 0b10 or ptr != TU_PTR:
+                        errors.append(f"position {pos} frame {frame}: pointer V1 {v1:#x} V2 {data:#x}")
+                    for vc in vc12s[-2:]:
+                        if vc.frame == frame - 1:
+                            vc.ndf, vc.ptr, vc.ss = ndf, ptr, ss
+                elif data != 0:
+                    errors.append(f"position {pos} frame {frame}: V{mf + 1} is {data:#x}")
+                continue
+            offset = ((mf - 1) % 4) * 35 + idx - 1
+            if offset == TU_PTR:
+                current = Vc12(frame, None, None, None)
+                vc12s.append(current)
+            if current is not None:
+                current.data.append(data)
+                current.cycles.append(cycle)
+                if len(current.data) == 140:
+                    current = None
+    return [vc for vc in vc12s if len(vc.data) == 140]
+
+
+def majority(a, b, c):
+    return (a & b) | (a & c) | (b & c)
+
+
+def demap_c12(v):
+    """Asynchronous C-12 per G.707: returns (bits, c1, c2)."""
+    c1 = majority(v[36] >> 7, v[71] >> 7, v[106] >> 7)
+    c2 = majority((v[36] >> 6) & 1, (v[71] >> 6) & 1, (v[106] >> 6) & 1)
+    bits = []
+
+    def take(byte, count=8):
+        for i in range(count):
+            bits.append((byte >> (7 - i)) & 1)
+
+    for start in (2, 37, 72):
+        for i in range(32):
+            take(v[start + i])
+    if not c1:
+        bits.append(v[106] & 1)
+    if not c2:
+        bits.append(v[107] >> 7)
+    for i in range(7):
+        bits.append((v[107] >> (6 - i)) & 1)
+    for i in range(108, 139):
+        take(v[i])
+    return bits, c1, c2
+
+
+def byte_bits(values):
+    bits = []
+    for byte in values:
+        for i in range(8):
+            bits.append((byte >> (7 - i)) & 1)
+    return bits
+
+
+def find(hay, needle, start=0):
+    """First index at which needle occurs in hay, from start."""
+    n = len(needle)
+    for i in range(start, len(hay) - n + 1):
+        if hay[i:i + n] == needle:
+            return i
+    return -1
+
+
+def v1_source_cycle(vc):
+    """Source cycle of the V1 that opens the multiframe of this VC-12."""
+    return vc.cycles[0] - MAP_LAT - 63 * N
+
+
+def live_cycle(release, equip_cycle=None):
+    """First source cycle at which the mapper sees the position equipped, after the RAM clear."""
+    start = max(release, (equip_cycle or 0) - 3)
+    latch = -(-start // FRAME) * FRAME + 3
+    return max(release + 4 * E1S, latch)
+
+
+class Checker:
+    def __init__(self, errors):
+        self.errors = errors
+
+    def overhead(self, pos, vcs, live, clean):
+        """Label, zero bytes and BIP-2 of every VC-12 that does not straddle the live point."""
+        prev = None
+        for vc in vcs:
+            v = vc.data
+            start = vc.cycles[0] - MAP_LAT
+            end = vc.cycles[-1] - MAP_LAT
+            label = (v[0] >> 1) & 7
+            if prev is not None and prev.frame + 4 == vc.frame and prev.cycles[0] - MAP_LAT > clean and \
+                    (v[0] >> 6) != bip2(prev.data):
+                self.errors.append(f"position {pos} frame {vc.frame}: BIP-2 {v[0] >> 6} expected "
+                                   f"{bip2(prev.data)}")
+            prev = vc
+            if live is None or end < live:
+                if label != 0 or any(v[1:]) or (v[0] & 0x3F):
+                    self.errors.append(f"position {pos} frame {vc.frame}: unequipped VC-12 not all zero")
+                continue
+            if start < live + 8:
+                continue
+            if label != 2:
+                self.errors.append(f"position {pos} frame {vc.frame}: signal label {label}")
+            for i in (1, 34, 69, 104, 139, 70, 105):
+                if v[i] != 0:
+                    self.errors.append(f"position {pos} frame {vc.frame}: byte {i} is {v[i]:#x}")
+            for i in (36, 71):
+                if v[i] & 0x3F:
+                    self.errors.append(f"position {pos} frame {vc.frame}: O or R bits set in byte {i}")
+            if v[106] & 0x3E:
+                self.errors.append(f"position {pos} frame {vc.frame}: R bits set in byte 106")
+
+    def ndf(self, pos, vcs, live, name):
+        """NDF exactly in the V1 of the first multiframe after the position went live."""
+        got = [vc.frame for vc in vcs if vc.ndf == 0b1001]
+        if live is None:
+            if got:
+                self.errors.append(f"{name}: NDF on an unequipped position")
+            return
+        after = [vc for vc in vcs if v1_source_cycle(vc) > live]
+        if not after:
+            self.errors.append(f"{name}: no multiframe after the position went live")
+            return
+        if abs(v1_source_cycle(after[0]) - live) < 10:
+            return
+        if got != [after[0].frame]:
+            self.errors.append(f"{name}: NDF in frames {got}, expected [{after[0].frame}]")
+
+    def bits(self, vcs, expected_bytes, name, tail_ones=False):
+        """Every demapped bit is the next E1 bit, from the first bit of the first VC-12."""
+        if not vcs:
+            self.errors.append(f"{name}: no VC-12 to check")
+            return None
+        expected = byte_bits(expected_bytes)
+        streams = [demap_c12(vc.data) for vc in vcs]
+        bits = [b for st in streams for b in st[0]]
+        at = find(expected, bits[:96])
+        if at < 0:
+            self.errors.append(f"{name}: first bits of the run not found in the E1 stream")
+            return None
+        n = min(len(bits), len(expected) - at)
+        bad = next((i for i in range(n) if bits[i] != expected[at + i]), n)
+        if tail_ones:
+            # the store drains to within one byte of the last byte taken, then sends ones
+            if bad < len(expected) - at - 8 or any(b != 1 for b in bits[bad:]):
+                self.errors.append(f"{name}: run departs from the E1 stream at bit {bad} of "
+                                   f"{len(expected) - at} before the stop")
+        elif bad < n:
+            self.errors.append(f"{name}: bit {bad} of the run differs from the E1 stream")
+            return None
+        elif n < len(bits) - 16:
+            self.errors.append(f"{name}: {len(bits) - n} bits beyond the bytes taken")
+        return [1023 + (1 - c1) + (1 - c2) for _, c1, c2 in streams]
+
+
+def is_ais(vc):
+    return all(b == 1 for b in demap_c12(vc.data)[0])
+
+
+async def start(dut, seed, ppms, equip, loss_visits=32):
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    bench = Bench(dut, seed, ppms, equip, loss_visits)
+    bench.drive_static()
+    dut.rst_n.value = 0
+    dut.tm_bits.value = 0
+    dut.ing_bits.value = 0
+    dut.req_bits.value = 0
+    dut.commit.value = 0
+    reset(bench, 3)
+    return bench
+
+
+def j2_trace(e1):
+    text = [0x80 | ((e1 * 7) & 0x7F)] + [0x41 + ((e1 + i) % 26) for i in range(15)]
+    return text
+
+
+def j2_words(e1):
+    text = j2_trace(e1)
+    return [sum(text[4 * w + b] << (8 * b) for b in range(4)) for w in range(4)]
+
+
+@cocotb.test()
+async def mapper_small(dut):
+    """N = 1: offsets to +/-200 ppm, J2 commit, REI and RDI, loss, slot break, unequipped, reset."""
+    assert N == 1
+    rng = random.Random(7)
+    ppms = [rng.choice([-50.0, -35.0, -10.0, 0.0, 10.0, 35.0, 50.0]) for _ in range(E1S)]
+    for e, p in ((0, 50.0), (1, -50.0), (2, 200.0), (3, -200.0), (4, 50.0), (5, -50.0)):
+        ppms[e] = p
+    uneq = (60, 62)
+    late = 61
+    equip = [0 if e in uneq + (late,) else 1 for e in range(E1S)]
+    bench = await start(dut, 11, ppms, equip)
+    errors = []
+
+    frames_total = 128
+    loss_e1 = 9
+    loss_start = 40 * FRAME + 777
+    loss_end = 48 * FRAME + 100
+    break_cycle = 70 * FRAME + 1234
+    rei_e1 = 20
+    rdi_e1 = 21
+    rdi_on = 30 * FRAME + 500
+    rdi_off = 38 * FRAME + 500
+    reset_cycle = 100 * FRAME + 3333
+    late_equip = 24 * FRAME + 1000
+    commit_cycle = 13 * FRAME + 200
+
+    # table writes, refused accesses, commit, a write held by the copy-back, read-back
+    for e in (3, 30):
+        for w, word in enumerate(j2_words(e)):
+            bench.host_queue.append((1, TBL_J2_TX, 4 * e + w, word))
+    bench.host_queue.append((1, TBL_BAD, 0, 1))
+    bench.host_queue.append((1, TBL_MAPPER, 0, 1))
+    bench.host_queue.append((0, TBL_J2_TX, 4 * E1S, 0))
+    bench.commit_at.add(commit_cycle)
+    bench.at(commit_cycle + 1, lambda b: b.host_queue.append((1, TBL_J2_TX, 4 * 30, 0x12345678)))
+    bench.at(commit_cycle + 30000, lambda b: b.host_queue.extend(
+        [(0, TBL_J2_TX, 4 * 3 + w, 0) for w in range(4)] + [(0, TBL_J2_TX, 4 * 30, 0)]))
+
+    def set_late(b):
+        b.equip[late] = 1
+        b.drive_static()
+
+    bench.at(late_equip, set_late)
+
+    def stop(b):
+        b.sources[loss_e1].stopped = True
+
+    def go(b):
+        b.sources[loss_e1].stopped = False
+
+    bench.at(loss_start, stop)
+    bench.at(loss_end, go)
+    for f in (41, 45, 47, 53):
+        bench.at(f * FRAME + 2000, lambda b: b.host_queue.append((0, TBL_MAPPER, loss_e1, 0)))
+
+    # REI on copy A, a switch to copy B with a different count, then an error on B
+    rei_changes = []
+
+    def bip(copy, step, switch=False):
+        def act(b):
+            counts = b.bip_a if copy == "a" else b.bip_b
+            counts[rei_e1] = (counts[rei_e1] + step) & 0xFF
+            if switch:
+                b.sel_b[rei_e1] = 1
+            b.drive_static()
+            rei_changes.append(b.cycle)
+        return act
+
+    bench.at(20 * FRAME + 100, bip("a", 3))
+    bench.at(28 * FRAME + 100, bip("a", 1))
+    bench.at(56 * FRAME + 100, bip("b", 77, switch=True))
+    bench.at(64 * FRAME + 100, bip("b", 2))
+
+    def rdi(value):
+        def act(b):
+            b.rdi_a[rdi_e1] = value
+            b.rfi_a[rdi_e1] = value
+            b.drive_static()
+        return act
+
+    bench.at(rdi_on, rdi(1))
+    bench.at(rdi_off, rdi(0))
+
+    bench.break_at[break_cycle] = 17
+    bench.at(reset_cycle, lambda b: reset(b, 20))
+
+    await bench.run(frames_total * FRAME)
+    if os.environ.get("MAPPER_DUMP"):
+        import pickle
+        with open(os.environ["MAPPER_DUMP"], "wb") as f:
+            pickle.dump({"beats": bench.beats, "accepted": bench.accepted, "releases": bench.releases,
+                         "resets": bench.reset_cycles, "ppms": ppms, "end": bench.cycle,
+                         "src": [(x.period, x.phase, x.data) for x in bench.sources]}, f)
+
+    # sequence break: one event, one cycle after the visit
+    if bench.seq_err_cycles != [break_cycle + 1]:
+        errors.append(f"sequence errors at {bench.seq_err_cycles}, expected [{break_cycle + 1}]")
+
+    # host accesses
+    res = bench.host_results
+    if len(res) != 21:
+        errors.append(f"{len(res)} host accesses completed, expected 21")
+    else:
+        if any(r[1] for r in res[:8]):
+            errors.append("a J2 table write was refused")
+        if not (res[8][1] and res[9][1] and res[10][1]):
+            errors.append("bad table, status write or out-of-range index was not refused")
+        busy_end = max(bench.busy_cycles, default=0)
+        if not bench.busy_cycles or bench.busy_cycles[0] != commit_cycle + 1 or res[11][3] <= busy_end:
+            errors.append(f"commit busy from {bench.busy_cycles[:1]} to {busy_end}, held write done "
+                          f"at {res[11][3]}")
+        for w in range(4):
+            if res[12 + w][2] != j2_words(3)[w]:
+                errors.append(f"J2 read-back word {w} of E1 3 is {res[12 + w][2]:#x}")
+        if res[16][2] != 0x12345678:
+            errors.append(f"J2 shadow write after the commit reads back {res[16][2]:#x}")
+        loss_reads = [r[2] & 1 for r in res[17:21]]
+        if loss_reads != [0, 1, 1, 0]:
+            errors.append(f"TBL_MAPPER loss bit reads {loss_reads}, expected [0, 1, 1, 0]")
+
+    releases = bench.releases
+    segments = [(releases[0], bench.reset_cycles[1]), (releases[1], bench.cycle)]
+    checker = Checker(errors)
+    counts_by_e1 = {}
+    for seg, (seg_start, seg_end) in enumerate(segments):
+        per_pos = parse_beats(bench.beats, seg_start, seg_end, errors)
+        for pos in range(E1S):
+            name = f"segment {seg} E1 {pos}"
+            vcs = split_vc12(per_pos[pos], errors, pos)
+            if pos in uneq:
+                live = None
+            elif pos == late and seg == 0:
+                live = live_cycle(seg_start, late_equip)
+            else:
+                live = live_cycle(seg_start)
+            checker.overhead(pos, vcs, live, seg_start + 4 * E1S + 20)
+            checker.ndf(pos, vcs, live, name)
+            if live is None:
+                continue
+            source = bench.sources[pos]
+            taken = [(n, c) for n, c in bench.accepted[pos] if seg_start <= c < seg_end]
+            run = [vc for vc in vcs if vc.cycles[0] - MAP_LAT > live + 8]
+            data = [vc for vc in run if not is_ais(vc)]
+            if not data:
+                errors.append(f"{name}: no data VC-12")
+                continue
+
+            # J2 from the committed table, zero before the commit and after the reset
+            if pos in (3, 30):
+                for vc in run:
+                    j2_cycle = vc.cycles[35] - MAP_LAT
+                    want = None
+                    if seg == 1 or j2_cycle < commit_cycle:
+                        want = 0
+                    elif j2_cycle > commit_cycle + 2 * FRAME:
+                        want = j2_trace(pos)[((vc.frame + 1) >> 2) & 15]
+                    if want is not None and vc.data[35] != want:
+                        errors.append(f"{name} frame {vc.frame}: J2 {vc.data[35]:#x} expected {want:#x}")
+
+            if pos == loss_e1 and seg == 0:
+                before = [vc for vc in run if vc.cycles[0] - MAP_LAT < loss_start and not is_ais(vc)]
+                gap = [vc for vc in run if loss_start + 2 * FRAME < vc.cycles[0] - MAP_LAT and
+                       vc.cycles[-1] - MAP_LAT < loss_end]
+                after = [vc for vc in run if vc.cycles[0] - MAP_LAT > loss_end and not is_ais(vc)]
+                if not gap or not all(is_ais(vc) for vc in gap):
+                    errors.append(f"{name}: VC-12s during the ingress loss are not all-ones")
+                if any(demap_c12(vc.data)[1:] != (1, 0) for vc in gap):
+                    errors.append(f"{name}: all-ones VC-12 not at the nominal rate")
+                if any(is_ais(vc) for vc in run if vc.cycles[0] - MAP_LAT > loss_end + 2 * FRAME):
+                    errors.append(f"{name}: all-ones after the E1 came back")
+                checker.bits(before, [source.byte(n) for n, c in taken if c < loss_start],
+                             name + " before the loss", tail_ones=True)
+                checker.bits(after, [source.byte(n) for n, c in taken if c > loss_end],
+                             name + " after the loss")
+                continue
+
+            if any(is_ais(vc) for vc in run if vc.cycles[0] > data[0].cycles[0]):
+                errors.append(f"{name}: all-ones VC-12 in the middle of traffic")
+            counts = checker.bits(data, [source.byte(n) for n, _ in taken], name)
+            if counts is not None:
+                counts_by_e1.setdefault(pos, []).extend(counts)
+
+    # justification follows the offset: up only when fast, down only when slow
+    for pos, counts in counts_by_e1.items():
+        ppm = ppms[pos]
+        more = counts.count(1025)
+        less = counts.count(1023)
+        if (ppm > 0 and less) or (ppm < 0 and more):
+            errors.append(f"E1 {pos} at {ppm} ppm justified the wrong way: {more} up, {less} down")
+        if abs(ppm) >= 200:
+            want = ppm * 1e-6 * 1024 * len(counts)
+            if abs((more - less) - want) > 2.5:
+                errors.append(f"E1 {pos} at {ppm} ppm: net justification {more - less}, "
+                              f"expected {want:.1f}")
+        if abs(ppm) == 50 and more + less == 0:
+            errors.append(f"E1 {pos} at {ppm} ppm never justified")
+
+    # REI: one after each change on the selected copy, none for the switch
+    per_pos = parse_beats(bench.beats, segments[0][0], segments[0][1], [])
+    vcs = split_vc12(per_pos[rei_e1], [], rei_e1)
+    got = [vc.frame for vc in vcs if (vc.data[0] >> 5) & 1]
+    want = []
+    for index, cyc in enumerate(rei_changes):
+        following = [vc.frame for vc in vcs if vc.cycles[0] - MAP_LAT > cyc]
+        if index != 2 and following:
+            want.append(following[0])
+    if got != want:
+        errors.append(f"REI in frames {got}, expected {want}")
+    vcs = split_vc12(per_pos[rdi_e1], [], rdi_e1)
+    for vc in vcs:
+        v5 = vc.data[0]
+        src = vc.cycles[0] - MAP_LAT
+        if (rdi_on + 8 < src < rdi_off and (v5 & 0x11) != 0x11) or \
+                ((src < rdi_on or src > rdi_off + 8) and (v5 & 0x11)):
+            errors.append(f"RDI and RFI of E1 {rdi_e1} frame {vc.frame}: V5 {v5:#x}")
+
+    # at most one slip, and only where the lost E1 stopped abruptly
+    if any(not loss_start < c < loss_start + FRAME for c in bench.slip_cycles) or len(bench.slip_cycles) > 1:
+        errors.append(f"unexpected slips at {bench.slip_cycles}")
+
+    for e in errors[:40]:
+        dut._log.error(e)
+    assert not errors, f"{len(errors)} errors"
+
+
+@cocotb.test()
+async def mapper_large(dut):
+    """N = 16: a few E1s on several slots, two lost, the rest unequipped."""
+    assert N == 16
+    active = [0, 62, 63 + 21, 5 * 63 + 40, 15 * 63 + 62]
+    lost = [200, 700]
+    ppms = [0.0] * E1S
+    for e, p in zip(active, (50.0, -50.0, 0.0, 200.0, -200.0)):
+        ppms[e] = p
+    equip = [1 if e in active + lost else 0 for e in range(E1S)]
+    bench = await start(dut, 5, ppms, equip)
+    for e in range(E1S):
+        if e not in active:
+            bench.sources[e].stopped = True
+    errors = []
+    await bench.run(14 * FRAME)
+
+    seg_start = bench.releases[0]
+    per_pos = parse_beats(bench.beats, seg_start, bench.cycle, errors)
+    checker = Checker(errors)
+    for pos in active + lost + [1, 500, E1S - 1]:
+        name = f"E1 {pos}"
+        vcs = split_vc12(per_pos[pos], errors, pos)
+        live = live_cycle(seg_start) if equip[pos] else None
+        checker.overhead(pos, vcs, live, seg_start + 4 * E1S + 20)
+        checker.ndf(pos, vcs, live, name)
+        if live is None:
+            continue
+        run = [vc for vc in vcs if vc.cycles[0] - MAP_LAT > live + 8]
+        data = [vc for vc in run if not is_ais(vc)]
+        if pos in lost:
+            if data or not run:
+                errors.append(f"{name}: lost E1 does not carry all-ones")
+            continue
+        if len(data) < 2:
+            errors.append(f"{name}: fewer than two data VC-12s")
+            continue
+        checker.bits(data, [bench.sources[pos].byte(n) for n, _ in bench.accepted[pos]], name)
+    if bench.slip_cycles or bench.seq_err_cycles:
+        errors.append(f"slips {bench.slip_cycles[:5]}, sequence errors {bench.seq_err_cycles[:5]}")
+    for e in errors[:40]:
+        dut._log.error(e)
+    assert not errors, f"{len(errors)} errors"
+
+
+def _run(n, testcase):
+    import cpd_sim
+    sources = cpd_sim.rtl_files("mapper") + [Path(__file__).resolve().parent / "cpd_mapper_tb.sv"]
+    cpd_sim.run("cpd_mapper_tb", sources, "test_mapper", f"mapper_n{n}", n=n, seed=3,
+                testcase=testcase, test_dir=Path(__file__).resolve().parent)
+
+
+def test_mapper_small():
+    _run(1, "mapper_small")
+
+
+def test_mapper_large():
+    _run(16, "mapper_large")

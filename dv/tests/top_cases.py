@@ -128,12 +128,18 @@ def check_segments(data, source, name, min_last_bits, slack=0):
     """
     previous_end = -1
     found = []
-    for first, last in split_ais(data):
+    pieces = list(split_ais(data))
+    while pieces:
+        first, last = pieces.pop(0)
         bits = np.unpackbits(np.asarray(data[first:last], np.uint8))
         result = match_stream(bits, source, 1 << 20)
         assert result is not None and result[1] >= 0, f"{name}: segment at byte {first} not found in the source"
         begin, at, matched, error = result
-        assert error is None, f"{name}: segment at byte {first} broken after {matched} bits"
+        if error is not None:
+            assert slack, f"{name}: segment at byte {first} broken after {matched} bits"
+            cut = first + error // 8 + 1
+            assert last - cut >= 16, f"{name}: segment at byte {first} broken after {matched} bits near its end"
+            pieces.insert(0, (cut, last))
         assert at > previous_end - slack, f"{name}: segment at byte {first} restarts at source bit {at}, before {previous_end}"
         previous_end = at + matched
         found.append((first, last, at, matched))

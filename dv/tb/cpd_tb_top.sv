@@ -232,9 +232,9 @@ module cpd_tb_top
     in_slot_count <= E1_W'((cycle + 1) % E1S);
   end
 
-  assign trib_in_slot = in_word[17] ? in_word[E1_W-1:0] : in_slot_count;
+  assign trib_in_slot  = in_word[17] ? in_word[E1_W-1:0] : in_slot_count;
   assign trib_in_valid = in_word[16];
-  assign trib_in_data = in_word[31:24];
+  assign trib_in_data  = in_word[31:24];
   assign trib_in_stamp = in_word[47:32];
 
   // capture of both transmit lines and the tributary egress, one frame per buffer
@@ -333,13 +333,21 @@ module cpd_tb_top
   else $error("apb: setup phase not followed by access phase");
 
   apb_hold_until_ready :
-  assert property (@(posedge tx_clk) psel && penable && !pready |=>
-                   psel && penable && $stable(paddr) && $stable(pwrite) && $stable(pwdata))
+  assert property (@(posedge tx_clk) psel && penable && !pready |=> psel && penable && $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ) && $stable(
+      pwdata
+  ))
   else $error("apb: request changed before pready");
 
   egress_slot_steps :
-  assert property (@(posedge tx_clk) disable iff (!tx_rst_n)
-                   $past(tx_rst_n, 4) |-> trib_out_slot == E1_W'(($past(trib_out_slot) + 1) % E1S))
+  assert property (@(posedge tx_clk) disable iff (!tx_rst_n) $past(
+      tx_rst_n, 4
+  ) |-> trib_out_slot == E1_W'(($past(
+      trib_out_slot
+  ) + 1) % E1S))
   else $error("egress slot did not advance by one");
 
   egress_stamp_lead :
@@ -350,7 +358,9 @@ module cpd_tb_top
 
   dcc_hold :
   assert property (@(posedge tx_clk) disable iff (!tx_rst_n)
-                   dcc_valid[0] && !dcc_ready[0] |=> dcc_valid[0] && $stable(dcc_data[0]))
+                   dcc_valid[0] && !dcc_ready[0] |=> dcc_valid[0] && $stable(
+      dcc_data[0]
+  ))
   else $error("dccr west dropped a byte before ready");
 `endif
 

@@ -1,10 +1,10 @@
 module tb_desync
   import cpd_pkg::*;
 (
-  input  logic clk,
-  output logic done,
-  output int   slot_errors,
-  output int   cycles
+    input  logic clk,
+    output logic done,
+    output int   slot_errors,
+    output int   cycles
 );
 
   cpd_cfg_desync_t cfg;
@@ -23,22 +23,22 @@ module tb_desync
   logic            slip;
 
   cpd_desync u_dut (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .cfg_i        (cfg),
-    .tm_i         (tm),
-    .vc12_a_i     (vc12_a),
-    .vc12_b_i     (vc12_b),
-    .sel_i        (sel),
-    .commit_i     (1'b0),
-    .commit_busy_o(commit_busy),
-    .reg_req_i    (reg_req),
-    .reg_rsp_o    (reg_rsp),
-    .trib_slot_o  (trib_slot),
-    .trib_valid_o (trib_valid),
-    .trib_data_o  (trib_data),
-    .trib_stamp_o (trib_stamp),
-    .slip_o       (slip)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_i        (cfg),
+      .tm_i         (tm),
+      .vc12_a_i     (vc12_a),
+      .vc12_b_i     (vc12_b),
+      .sel_i        (sel),
+      .commit_i     (1'b0),
+      .commit_busy_o(commit_busy),
+      .reg_req_i    (reg_req),
+      .reg_rsp_o    (reg_rsp),
+      .trib_slot_o  (trib_slot),
+      .trib_valid_o (trib_valid),
+      .trib_data_o  (trib_data),
+      .trib_stamp_o (trib_stamp),
+      .slip_o       (slip)
   );
 
   // stimulus, one line per cycle
@@ -48,13 +48,35 @@ module tb_desync
   int ttb_acc;
   int reg_at;
   int reg_step;
-  int v [21];
+  int v[21];
 
   task automatic read_line(output bit ok);
     int n;
-    n = $fscanf(fd_in, "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
-                v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7], v[8], v[9], v[10], v[11], v[12],
-                v[13], v[14], v[15], v[16], v[17], v[18], v[19], v[20]);
+    n = $fscanf(
+        fd_in,
+        "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+        v[0],
+        v[1],
+        v[2],
+        v[3],
+        v[4],
+        v[5],
+        v[6],
+        v[7],
+        v[8],
+        v[9],
+        v[10],
+        v[11],
+        v[12],
+        v[13],
+        v[14],
+        v[15],
+        v[16],
+        v[17],
+        v[18],
+        v[19],
+        v[20]
+    );
     ok = (n == 21);
   endtask
 
@@ -86,16 +108,16 @@ module tb_desync
   function automatic cpd_tx_time_t time_of(int c, int ttb);
     cpd_tx_time_t t;
     int in_frame;
-    t              = '0;
-    in_frame       = c % int'(FRAME_CYCLES);
-    t.pos.row      = row_t'(in_frame / int'(COLS));
-    t.pos.col      = col_t'(in_frame % int'(COLS));
-    t.pos.slot     = slot_t'((in_frame % int'(COLS)) % int'(N));
-    t.pos.fs       = (in_frame == 0);
-    t.frame        = FRAME_W'(c / int'(FRAME_CYCLES));
-    t.mf           = 2'(c / int'(FRAME_CYCLES));
-    t.ttb          = ttb_t'(ttb);
-    t.trib_slot    = e1_t'(c % int'(E1S));
+    t           = '0;
+    in_frame    = c % int'(FRAME_CYCLES);
+    t.pos.row   = row_t'(in_frame / int'(COLS));
+    t.pos.col   = col_t'(in_frame % int'(COLS));
+    t.pos.slot  = slot_t'((in_frame % int'(COLS)) % int'(N));
+    t.pos.fs    = (in_frame == 0);
+    t.frame     = FRAME_W'(c / int'(FRAME_CYCLES));
+    t.mf        = 2'(c / int'(FRAME_CYCLES));
+    t.ttb       = ttb_t'(ttb);
+    t.trib_slot = e1_t'(c % int'(E1S));
     return t;
   endfunction
 
@@ -148,7 +170,7 @@ module tb_desync
       if (since_reset > 2 * int'(E1S) + 40 && int'(trib_slot) != (int'(last_slot) + 1) % int'(E1S)) begin
         slot_errors <= slot_errors + 1;
       end
-      last_slot <= trib_slot;
+      last_slot   <= trib_slot;
       since_reset <= rst_n ? since_reset + 1 : 0;
     end
   end
@@ -180,14 +202,14 @@ module tb_desync
         $fclose(fd_out);
       end else begin
         sum = ttb_acc + int'(TTB_STEP);
-        rst_n  <= v[0] != 0;
-        vc12_a <= beat_of(1);
-        vc12_b <= beat_of(8);
-        sel    <= sel_of();
-        tm     <= time_of(cyc + 1, int'(tm.ttb) + sum / int'(TTB_MOD));
+        rst_n   <= v[0] != 0;
+        vc12_a  <= beat_of(1);
+        vc12_b  <= beat_of(8);
+        sel     <= sel_of();
+        tm      <= time_of(cyc + 1, int'(tm.ttb) + sum / int'(TTB_MOD));
         ttb_acc <= sum % int'(TTB_MOD);
-        cyc    <= cyc + 1;
-        cycles <= cyc + 1;
+        cyc     <= cyc + 1;
+        cycles  <= cyc + 1;
       end
     end
   end

@@ -1,19 +1,22 @@
 module cpd_desync_destuff
   import cpd_pkg::*;
 #(
-  parameter int unsigned STORE_AW = E1_W + 2
+    parameter int unsigned STORE_AW = E1_W + 2
 ) (
-  input  logic                 clk,
-  input  logic                 rst_n,
-  input  logic [FRAME_W-1:0]   frame_i,
-  input  cpd_vc12_beat_t       beat_i,
-  input  logic                 store_re_i,
-  input  logic [STORE_AW-1:0]  store_raddr_i,
-  output logic [63:0]          store_rdata_o,
-  input  logic                 pub_re_i,
-  input  tpos_t                pub_raddr_i,
-  output cpd_desync_pub_t      pub_rdata_o,
-  output logic                 ready_o
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic            [ FRAME_W-1:0] frame_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // ndf is not needed, because a pointer jump also breaks the index sequence
+    input  cpd_vc12_beat_t                 beat_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                           store_re_i,
+    input  logic            [STORE_AW-1:0] store_raddr_i,
+    output logic            [        63:0] store_rdata_o,
+    input  logic                           pub_re_i,
+    input  tpos_t                          pub_raddr_i,
+    output cpd_desync_pub_t                pub_rdata_o,
+    output logic                           ready_o
 );
 
   localparam int unsigned STORE_WORDS = E1S * 4;
@@ -22,19 +25,19 @@ module cpd_desync_destuff
   localparam int unsigned SLOT_STEP = 1820;
 
   typedef struct packed {
-    logic                 seen;
-    logic                 sync;
-    logic                 stale;
-    mfi_t                 exp_mfi;
-    logic [FRAME_W-1:0]   frame;
-    logic [1:0]           c1;
-    logic [1:0]           c2;
-    logic [6:0]           res;
-    logic [15:0]          wbits;
-    logic [63:0]          word;
-    logic [7:0]           adj;
-    logic                 cls;
-    logic [5:0]           since;
+    logic               seen;
+    logic               sync;
+    logic               stale;
+    mfi_t               exp_mfi;
+    logic [FRAME_W-1:0] frame;
+    logic [1:0]         c1;
+    logic [1:0]         c2;
+    logic [6:0]         res;
+    logic [15:0]        wbits;
+    logic [63:0]        word;
+    logic [7:0]         adj;
+    logic               cls;
+    logic [5:0]         since;
   } state_t;
 
   typedef struct packed {
@@ -50,17 +53,26 @@ module cpd_desync_destuff
 
   // decoded beat, independent of the position state
   typedef struct packed {
+    beat_t      beat;
+    logic       data_byte;
+    logic       c_first;
+    logic       c_more;
+    logic       cls_inc;
+    logic       cls_dec;
+    logic [1:0] block;
+    logic [5:0] q;
+    logic [7:0] slots;
+  } dec_t;
+
+  typedef struct packed {
     beat_t              beat;
     logic               data_byte;
     logic               c_first;
     logic               c_more;
     logic               cls_inc;
     logic               cls_dec;
-    logic [1:0]         block;
-    logic [5:0]         q;
-    logic [7:0]         slots;
     logic signed [11:0] gap;
-  } dec_t;
+  } dec2_t;
 
   // init sweep
   logic  init_busy;
@@ -112,13 +124,15 @@ module cpd_desync_destuff
   end
 
   // stage 1: decode index and pointer
-  dec_t        s1;
-  logic [2:0]  blk_w;
-  logic [2:0]  v_w;
-  logic [7:0]  ptr_prev;
+  dec_t       s1;
+  logic [2:0] blk_w;
+  logic [2:0] v_w;
+  logic [5:0] q_w;
+  logic [7:0] ptr_prev;
 
   always_comb begin
     blk_w    = div35({1'b0, s0.mfi});
+    q_w      = 6'(int'(s0.mfi) - int'(blk_w) * int'(BLOCK));
     v_w      = div35(9'(s0.ptr) + 9'(s0.mfi)) - div35({1'b0, s0.ptr});
     ptr_prev = (s0.ptr == '0) ? 8'(MF_LAST) : s0.ptr - 1'b1;
   end
@@ -129,30 +143,31 @@ module cpd_desync_destuff
     end else begin
       s1.beat      <= s0;
       s1.block     <= blk_w[1:0];
-      s1.q         <= 6'(int'(s0.mfi) - int'(blk_w) * int'(BLOCK));
+      s1.q         <= q_w;
       s1.slots     <= s0.mfi + 8'(v_w) + 8'd1;
-      s1.data_byte <= 1'b0;
+      s1.data_byte <= (q_w >= 6'd2) && (q_w <= 6'd33) && (s0.mfi != 8'd106) && (s0.mfi != 8'd107);
       s1.c_first   <= (s0.mfi == 8'd36);
       s1.c_more    <= (s0.mfi == 8'd71) || (s0.mfi == 8'd106);
       s1.cls_inc   <= ptr_class(ptr_prev);
       s1.cls_dec   <= ptr_class(s0.ptr);
-      s1.gap       <= '0;
     end
   end
 
   // stage 2: gap correction and state read
-  dec_t               s2;
-  logic [10:0]        bits_before;
-  logic [5:0]         q_clip;
-  logic signed [15:0] gap_full;
+  dec2_t              s2;
+  logic        [10:0] bits_before;
+  logic        [ 5:0] q_clip;
+  logic        [11:0] slot_bits;
+  logic signed [11:0] gap_w;
   logic               state_re;
   state_t             state_rdata;
 
+  // the difference fits in 12 bits, so both terms are taken modulo 2^12
   always_comb begin
     q_clip      = (s1.q > 6'd33) ? 6'd33 : ((s1.q < 6'd1) ? 6'd1 : s1.q);
-    bits_before = {s1.block, 8'd0} + {2'b00, q_clip - 6'd1, 3'b000};
-    gap_full    = 16'($signed({1'b0, bits_before, 4'b0000}))
-                - 16'($signed({1'b0, 20'((32'(s1.slots) * SLOT_STEP) >> 4)}));
+    bits_before = {1'b0, s1.block, 8'd0} + {2'b00, q_clip - 6'd1, 3'b000};
+    slot_bits   = 12'((24'(s1.slots) * 24'(SLOT_STEP)) >> 4);
+    gap_w       = $signed(12'({bits_before, 4'b0000}) - slot_bits);
   end
 
   assign state_re = s1.beat.valid;
@@ -161,33 +176,36 @@ module cpd_desync_destuff
     if (!rst_n) begin
       s2 <= '0;
     end else begin
-      s2           <= s1;
-      s2.data_byte <= (s1.q >= 6'd2) && (s1.q <= 6'd33) && (s1.beat.mfi != 8'd106)
-                      && (s1.beat.mfi != 8'd107);
-      s2.gap       <= 12'(gap_full);
+      s2.beat      <= s1.beat;
+      s2.data_byte <= s1.data_byte;
+      s2.c_first   <= s1.c_first;
+      s2.c_more    <= s1.c_more;
+      s2.cls_inc   <= s1.cls_inc;
+      s2.cls_dec   <= s1.cls_dec;
+      s2.gap       <= gap_w;
     end
   end
 
   // stage 3: next state
-  logic   fwd_valid;
-  tpos_t  fwd_pos;
-  state_t fwd_state;
-  state_t cur;
-  state_t nxt;
-  logic   restart;
-  logic   sync_now;
-  logic [2:0]  c1_sum;
-  logic [2:0]  c2_sum;
-  logic [3:0]  nbits;
-  byte_t       value;
-  logic [14:0] combined;
-  logic [3:0]  total;
-  logic        complete;
-  byte_t       out_byte;
-  logic [2:0]  byte_slot;
-  logic [FRAME_W-1:0] frame_gap;
-  logic        store_we;
-  logic [STORE_AW-1:0] store_waddr;
+  logic                  fwd_valid;
+  tpos_t                 fwd_pos;
+  state_t                fwd_state;
+  state_t                cur;
+  state_t                nxt;
+  logic                  restart;
+  logic                  sync_now;
+  logic   [         1:0] c1_sum;
+  logic   [         1:0] c2_sum;
+  logic   [         3:0] nbits;
+  byte_t                 value;
+  logic   [        14:0] combined;
+  logic   [         3:0] total;
+  logic                  complete;
+  byte_t                 out_byte;
+  logic   [         2:0] byte_slot;
+  logic   [ FRAME_W-1:0] frame_gap;
+  logic                  store_we;
+  logic   [STORE_AW-1:0] store_waddr;
 
   always_comb begin
     cur = (fwd_valid && (fwd_pos == s2.beat.pos)) ? fwd_state : state_rdata;
@@ -207,14 +225,14 @@ module cpd_desync_destuff
     sync_now = nxt.sync;
 
     // C bit votes
-    c1_sum = {1'b0, nxt.c1} + {2'b00, s2.beat.data[7]};
-    c2_sum = {1'b0, nxt.c2} + {2'b00, s2.beat.data[6]};
+    c1_sum   = nxt.c1 + {1'b0, s2.beat.data[7]};
+    c2_sum   = nxt.c2 + {1'b0, s2.beat.data[6]};
     if (s2.c_first) begin
       nxt.c1 = {1'b0, s2.beat.data[7]};
       nxt.c2 = {1'b0, s2.beat.data[6]};
     end else if (s2.c_more) begin
-      nxt.c1 = c1_sum[1:0];
-      nxt.c2 = c2_sum[1:0];
+      nxt.c1 = c1_sum;
+      nxt.c2 = c2_sum;
     end
 
     // data bits of this byte
@@ -222,7 +240,7 @@ module cpd_desync_destuff
     value = s2.beat.data;
     if (sync_now) begin
       if (s2.beat.mfi == 8'd106) begin
-        nbits = (c1_sum >= 3'd2) ? 4'd0 : 4'd1;
+        nbits = (c1_sum >= 2'd2) ? 4'd0 : 4'd1;
         value = {7'd0, s2.beat.data[0]};
       end else if (s2.beat.mfi == 8'd107) begin
         nbits = (nxt.c2 >= 2'd2) ? 4'd7 : 4'd8;
@@ -304,16 +322,16 @@ module cpd_desync_destuff
   end
 
   cpd_ram_1r1w #(
-    .WIDTH($bits(state_t)),
-    .DEPTH(E1S)
+      .WIDTH($bits(state_t)),
+      .DEPTH(E1S)
   ) u_state (
-    .clk    (clk),
-    .we_i   (state_we),
-    .waddr_i(state_waddr),
-    .wdata_i(state_wdata),
-    .re_i   (state_re),
-    .raddr_i(s1.beat.pos),
-    .rdata_o(state_rdata)
+      .clk    (clk),
+      .we_i   (state_we),
+      .waddr_i(state_waddr),
+      .wdata_i(state_wdata),
+      .re_i   (state_re),
+      .raddr_i(s1.beat.pos),
+      .rdata_o(state_rdata)
   );
 
   // published RAM
@@ -325,9 +343,9 @@ module cpd_desync_destuff
   cpd_desync_pub_t pub_bypass_data;
 
   always_comb begin
-    pub_we          = init_busy || s2.beat.valid;
-    pub_waddr       = init_busy ? init_idx : s2.beat.pos;
-    pub_wdata       = '0;
+    pub_we    = init_busy || s2.beat.valid;
+    pub_waddr = init_busy ? init_idx : s2.beat.pos;
+    pub_wdata = '0;
     if (!init_busy) begin
       pub_wdata.wbits = nxt.wbits;
       pub_wdata.gap   = s2.gap;
@@ -338,16 +356,16 @@ module cpd_desync_destuff
   end
 
   cpd_ram_1r1w #(
-    .WIDTH($bits(cpd_desync_pub_t)),
-    .DEPTH(E1S)
+      .WIDTH($bits(cpd_desync_pub_t)),
+      .DEPTH(E1S)
   ) u_pub (
-    .clk    (clk),
-    .we_i   (pub_we),
-    .waddr_i(pub_waddr),
-    .wdata_i(pub_wdata),
-    .re_i   (pub_re_i),
-    .raddr_i(pub_raddr_i),
-    .rdata_o(pub_ram_rdata)
+      .clk    (clk),
+      .we_i   (pub_we),
+      .waddr_i(pub_waddr),
+      .wdata_i(pub_wdata),
+      .re_i   (pub_re_i),
+      .raddr_i(pub_raddr_i),
+      .rdata_o(pub_ram_rdata)
   );
 
   // a read of the entry being written takes the new value, because the RAM returns garbage there
@@ -369,16 +387,16 @@ module cpd_desync_destuff
   logic [63:0] store_bypass_data;
 
   cpd_ram_1r1w #(
-    .WIDTH(64),
-    .DEPTH(STORE_WORDS)
+      .WIDTH(64),
+      .DEPTH(STORE_WORDS)
   ) u_store (
-    .clk    (clk),
-    .we_i   (store_we),
-    .waddr_i(store_waddr),
-    .wdata_i(nxt.word),
-    .re_i   (store_re_i),
-    .raddr_i(store_raddr_i),
-    .rdata_o(store_ram_rdata)
+      .clk    (clk),
+      .we_i   (store_we),
+      .waddr_i(store_waddr),
+      .wdata_i(nxt.word),
+      .re_i   (store_re_i),
+      .raddr_i(store_raddr_i),
+      .rdata_o(store_ram_rdata)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -394,19 +412,23 @@ module cpd_desync_destuff
   assign store_rdata_o = store_bypass ? store_bypass_data : store_ram_rdata;
 
 `ifndef SYNTHESIS
-  a_beat_known: assert property (@(posedge clk) disable iff (!rst_n)
-    !$isunknown(beat_i.valid));
-  a_beat_range: assert property (@(posedge clk) disable iff (!rst_n)
+  a_beat_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(beat_i.valid));
+  a_beat_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
     beat_i.valid |-> (int'(beat_i.pos) < int'(E1S)) && (int'(beat_i.mfi) < int'(VC12_BYTES))
                      && (int'(beat_i.ptr) < int'(VC12_BYTES)));
-  a_data_in_sync: assert property (@(posedge clk) disable iff (!rst_n)
+  a_data_in_sync :
+  assert property (@(posedge clk) disable iff (!rst_n)
     (s2.beat.valid && (nbits != 4'd0)) |-> sync_now);
-  a_wbits_step: assert property (@(posedge clk) disable iff (!rst_n)
+  a_wbits_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
     s2.beat.valid |-> (nxt.wbits - cur.wbits) <= 16'd8);
-  a_since_reset: assert property (@(posedge clk) disable iff (!rst_n)
+  a_since_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
     (s2.beat.valid && restart) |-> (nxt.since <= 6'd1));
-  a_no_beat_in_init: assert property (@(posedge clk) disable iff (!rst_n)
-    init_busy |-> !s0.valid);
+  a_no_beat_in_init :
+  assert property (@(posedge clk) disable iff (!rst_n) init_busy |-> !s0.valid);
 `endif
 
 endmodule

@@ -1,32 +1,38 @@
 module cpd_desync_egress
   import cpd_pkg::*;
 #(
-  parameter int unsigned STORE_AW = E1_W + 2
+    parameter int unsigned STORE_AW = E1_W + 2
 ) (
-  input  logic                clk,
-  input  logic                rst_n,
-  input  cpd_cfg_desync_t     cfg_i,
-  input  cpd_tx_time_t        tm_i,
-  input  cpd_sncp_sel_t       sel_i,
-  output logic                pub_re_o,
-  output tpos_t               pub_a_raddr_o,
-  output tpos_t               pub_b_raddr_o,
-  input  cpd_desync_pub_t     pub_a_i,
-  input  cpd_desync_pub_t     pub_b_i,
-  output logic                store_a_re_o,
-  output logic                store_b_re_o,
-  output logic [STORE_AW-1:0] store_raddr_o,
-  input  logic [63:0]         store_a_i,
-  input  logic [63:0]         store_b_i,
-  output e1_t                 slot_o,
-  output logic                valid_o,
-  output byte_t               data_o,
-  output stamp_t              stamp_o,
-  output logic                slip_o,
-  output logic                visit_o,
-  output e1_t                 visit_e1_o,
-  output logic [REG_DATA_W-1:0] visit_status_o,
-  output logic                ready_o
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  cpd_cfg_desync_t                  cfg_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // only the frame position, frame count and TTB are used
+    input  cpd_tx_time_t                     tm_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */
+    // a switch is seen as a change of the selected copy, so the switched flag is not needed
+    input  cpd_sncp_sel_t                    sel_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                             pub_re_o,
+    output tpos_t                            pub_a_raddr_o,
+    output tpos_t                            pub_b_raddr_o,
+    input  cpd_desync_pub_t                  pub_a_i,
+    input  cpd_desync_pub_t                  pub_b_i,
+    output logic                             store_a_re_o,
+    output logic                             store_b_re_o,
+    output logic            [  STORE_AW-1:0] store_raddr_o,
+    input  logic            [          63:0] store_a_i,
+    input  logic            [          63:0] store_b_i,
+    output e1_t                              slot_o,
+    output logic                             valid_o,
+    output byte_t                            data_o,
+    output stamp_t                           stamp_o,
+    output logic                             slip_o,
+    output logic                             visit_o,
+    output e1_t                              visit_e1_o,
+    output logic            [REG_DATA_W-1:0] visit_status_o,
+    output logic                             ready_o
 );
 
   localparam int unsigned FRAC = 24;
@@ -52,35 +58,35 @@ module cpd_desync_egress
   typedef logic signed [ACC_W-1:0] acc_t;
 
   typedef struct packed {
-    logic                run;
-    logic                ais;
-    logic                lane;
-    tpos_t               pos;
-    rd_t                 rd;
-    logic [T_W-1:0]      t;
-    logic [31:0]         p;
-    acc_t                acc;
-    logic [7:0]          seen;
-    logic [7:0]          acq;
-    logic                fbit;
-    logic                lbit;
+    logic           run;
+    logic           ais;
+    logic           lane;
+    tpos_t          pos;
+    rd_t            rd;
+    logic [T_W-1:0] t;
+    logic [31:0]    p;
+    acc_t           acc;
+    logic [7:0]     seen;
+    logic [7:0]     acq;
+    logic           fbit;
+    logic           lbit;
   } nco_t;
 
   // one visit as it moves down the pipeline
   typedef struct packed {
-    logic                valid;
-    e1_t                 e1;
-    tpos_t               pos_a;
-    tpos_t               pos_b;
-    logic                sel_b;
-    logic                squelch;
-    logic                fbit;
-    logic                lbit;
-    logic                fresh;
-    logic                data;
-    logic                slip;
-    cpd_desync_pub_t     py;
-    nco_t                st;
+    logic            valid;
+    e1_t             e1;
+    tpos_t           pos_a;
+    tpos_t           pos_b;
+    logic            sel_b;
+    logic            squelch;
+    logic            fbit;
+    logic            lbit;
+    logic            fresh;
+    logic            data;
+    logic            slip;
+    cpd_desync_pub_t py;
+    nco_t            st;
   } visit_t;
 
   function automatic acc_t acc_sat(input logic signed [ACC_W+1:0] v);
@@ -95,8 +101,8 @@ module cpd_desync_egress
     return v[31:0];
   endfunction
 
-  function automatic rd_t avail_of(input logic [15:0] wbits, input rd_t rd);
-    return rd_t'(wbits[15:3]) - rd;
+  function automatic rd_t avail_of(input rd_t bytes, input rd_t rd);
+    return bytes - rd;
   endfunction
 
   function automatic logic avail_ok(input rd_t avail);
@@ -156,19 +162,21 @@ module cpd_desync_egress
   end
 
   // E1: path start and corrected fills
-  visit_t          v1;
-  logic [19:0]     cy_q;
-  logic [19:0]     cx_q;
-  cpd_desync_pub_t py_w;
-  cpd_desync_pub_t px_w;
-  tpos_t           pos_y_w;
-  tpos_t           pos_x_w;
-  nco_t            st1_w;
-  logic            start_w;
+  visit_t                 v1;
+  logic            [19:0] cy_q;
+  logic            [19:0] cx_q;
+  cpd_desync_pub_t        py_w;
+  logic            [15:0] px_wbits_w;
+  logic            [11:0] px_gap_w;
+  tpos_t                  pos_y_w;
+  tpos_t                  pos_x_w;
+  nco_t                   st1_w;
+  logic                   start_w;
 
   always_comb begin
     py_w    = v0.sel_b ? pub_b_i : pub_a_i;
-    px_w    = nco_rdata.lane ? pub_b_i : pub_a_i;
+    px_wbits_w = nco_rdata.lane ? pub_b_i.wbits : pub_a_i.wbits;
+    px_gap_w   = nco_rdata.lane ? pub_b_i.gap : pub_a_i.gap;
     pos_y_w = v0.sel_b ? v0.pos_b : v0.pos_a;
     pos_x_w = nco_rdata.lane ? v0.pos_b : v0.pos_a;
     start_w = !nco_rdata.run || (nco_rdata.pos != pos_x_w);
@@ -201,15 +209,15 @@ module cpd_desync_egress
       v1.py    <= py_w;
       v1.st    <= st1_w;
       cy_q     <= {py_w.wbits, 4'd0} - 20'($signed(py_w.gap));
-      cx_q     <= {px_w.wbits, 4'd0} - 20'($signed(px_w.gap));
+      cx_q     <= {px_wbits_w, 4'd0} - 20'($signed(px_gap_w));
     end
   end
 
   // E2: hand-over arithmetic
-  visit_t            v2;
+  visit_t             v2;
   logic signed [19:0] diff_w;
   logic signed [12:0] bytes_w;
-  logic signed [7:0]  resid_q;
+  logic signed [ 7:0] resid_q;
   rd_t                rd_ho_q;
   rd_t                rd_rc_q;
 
@@ -241,7 +249,7 @@ module cpd_desync_egress
 
   always_comb begin
     pos_y2_w   = v2.sel_b ? v2.pos_b : v2.pos_a;
-    avail_ho_w = avail_of(v2.py.wbits, rd_ho_q);
+    avail_ho_w = avail_of(v2.py.wbits[15:3], rd_ho_q);
     since_ok_w = (v2.py.since >= 6'(CENTRE_BYTES));
     st3_w      = v2.st;
     if (v2.squelch) begin
@@ -281,19 +289,19 @@ module cpd_desync_egress
   end
 
   // E4: credit and slip test
-  visit_t      v4;
-  nco_t        st4_w;
-  logic [7:0]  adj_diff_w;
+  visit_t                  v4;
+  nco_t                    st4_w;
+  logic        [      7:0] adj_diff_w;
   logic signed [ACC_W+1:0] credit_w;
-  rd_t         avail_w;
-  logic        slip_w;
-  rd_t         rd_rc4_q;
+  rd_t                     avail_w;
+  logic                    slip_w;
+  rd_t                     rd_rc4_q;
 
   always_comb begin
     st4_w      = v3.st;
     adj_diff_w = v3.py.adj - v3.st.seen;
     credit_w   = v3.py.cls ? (ACC_W + 2)'(CREDIT_66) : (ACC_W + 2)'(CREDIT_64);
-    avail_w    = avail_of(v3.py.wbits, v3.st.rd);
+    avail_w    = avail_of(v3.py.wbits[15:3], v3.st.rd);
     slip_w     = 1'b0;
     st4_w.seen = v3.py.adj;
     if (v3.st.ais) begin
@@ -352,12 +360,12 @@ module cpd_desync_egress
   end
 
   // E6: fill
-  visit_t              v6;
-  ttb_t                now_q;
-  logic signed [20:0]  fill_q;
-  logic [T_W-1:0]      t6_w;
-  logic [15:0]         store_bits_w;
-  logic [15:0]         lead_w;
+  visit_t                v6;
+  ttb_t                  now_q;
+  logic signed [   20:0] fill_q;
+  logic        [T_W-1:0] t6_w;
+  logic        [   15:0] store_bits_w;
+  logic        [   15:0] lead_w;
 
   always_comb begin
     t6_w         = v5.fresh ? {tm_i.ttb + 16'(EGRESS_LEAD - 1), FRAC'(0)} : v5.st.t;
@@ -399,8 +407,8 @@ module cpd_desync_egress
   visit_t             v8;
   ttb_t               now8_q;
   logic signed [47:0] big_w;
-  logic [4:0]         kp_w;
-  logic [4:0]         ki_w;
+  logic        [ 4:0] kp_w;
+  logic        [ 4:0] ki_w;
   logic signed [47:0] prop_q;
   logic signed [47:0] psub_q;
 
@@ -432,7 +440,7 @@ module cpd_desync_egress
   // E9: integral word and the period for this visit
   visit_t             v9;
   ttb_t               now9_q;
-  logic [31:0]        p9_w;
+  logic        [31:0] p9_w;
   logic signed [47:0] pesub_q;
 
   always_comb begin
@@ -453,10 +461,10 @@ module cpd_desync_egress
   end
 
   // E10: leak
-  visit_t         v10;
-  ttb_t           now10_q;
-  logic [31:0]    pe_q;
-  nco_t           st10_w;
+  visit_t        v10;
+  ttb_t          now10_q;
+  logic   [31:0] pe_q;
+  nco_t          st10_w;
 
   always_comb begin
     st10_w = v9.st;
@@ -485,13 +493,16 @@ module cpd_desync_egress
   end
 
   // E11: stamp and issue
-  visit_t      v11;
-  stamp_t      stamp_w;
-  logic        issue_w;
-  stamp_t      stamp_q;
-  logic        issue_q;
-  logic [31:0] pe11_q;
-  tpos_t       pos11_w;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the last stage carries the whole visit record, of which only part is still needed
+  visit_t        v11;
+  /* verilator lint_on UNUSEDSIGNAL */
+  stamp_t        stamp_w;
+  logic          issue_w;
+  stamp_t        stamp_q;
+  logic          issue_q;
+  logic   [31:0] pe11_q;
+  tpos_t         pos11_w;
 
   always_comb begin
     stamp_w = stamp_t'((v10.st.t + (T_W'(1) << (FRAC - 1))) >> FRAC);
@@ -518,12 +529,12 @@ module cpd_desync_egress
   end
 
   // E12: byte, state write-back
-  nco_t        st12_w;
-  byte_t       byte_w;
-  logic [63:0] word_w;
-  logic        nco_we;
-  e1_t         nco_waddr;
-  nco_t        nco_wdata;
+  nco_t         st12_w;
+  byte_t        byte_w;
+  logic  [63:0] word_w;
+  logic         nco_we;
+  e1_t          nco_waddr;
+  nco_t         nco_wdata;
 
   always_comb begin
     word_w = v11.st.lane ? store_b_i : store_a_i;
@@ -542,20 +553,20 @@ module cpd_desync_egress
   end
 
   cpd_ram_1r1w #(
-    .WIDTH($bits(nco_t)),
-    .DEPTH(E1S)
+      .WIDTH($bits(nco_t)),
+      .DEPTH(E1S)
   ) u_nco (
-    .clk    (clk),
-    .we_i   (nco_we),
-    .waddr_i(nco_waddr),
-    .wdata_i(nco_wdata),
-    .re_i   (sel_i.valid),
-    .raddr_i(sel_i.e1),
-    .rdata_o(nco_rdata)
+      .clk    (clk),
+      .we_i   (nco_we),
+      .waddr_i(nco_waddr),
+      .wdata_i(nco_wdata),
+      .re_i   (sel_i.valid),
+      .raddr_i(sel_i.e1),
+      .rdata_o(nco_rdata)
   );
 
   // E13: port
-  e1_t  slot_pipe [13];
+  e1_t slot_pipe[13];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -569,32 +580,50 @@ module cpd_desync_egress
     end else begin
       slot_pipe[0] <= sel_i.e1;
       for (int i = 1; i < 13; i++) slot_pipe[i] <= slot_pipe[i-1];
-      valid_o        <= issue_q;
-      data_o         <= byte_w;
-      stamp_o        <= stamp_q;
-      visit_o        <= v11.valid;
-      visit_e1_o     <= v11.e1;
-      visit_status_o <= {st12_w.p[31:16], 8'(avail_of(v11.py.wbits, v11.st.rd)), 5'd0, st12_w.lane,
-                         (st12_w.acq != 8'd0), st12_w.ais};
+      valid_o <= issue_q;
+      data_o <= byte_w;
+      stamp_o <= stamp_q;
+      visit_o <= v11.valid;
+      visit_e1_o <= v11.e1;
+      visit_status_o <= {
+        st12_w.p[31:16],
+        8'(avail_of(v11.py.wbits[15:3], v11.st.rd)),
+        5'd0,
+        st12_w.lane,
+        (st12_w.acq != 8'd0),
+        st12_w.ais
+      };
     end
   end
 
   assign slot_o = slot_pipe[12];
 
 `ifndef SYNTHESIS
-  a_rotation: assert property (@(posedge clk) disable iff (!rst_n)
-    (sel_i.valid && $past(sel_i.valid)) |->
-      (int'(sel_i.e1) == ((int'($past(sel_i.e1)) + 1) % int'(E1S))));
-  a_slot_latency: assert property (@(posedge clk) disable iff (!rst_n)
-    v11.valid |-> (v11.e1 == slot_pipe[11]));
-  a_issue_window: assert property (@(posedge clk) disable iff (!rst_n)
+  a_rotation :
+  assert property (@(posedge clk) disable iff (!rst_n) (sel_i.valid && $past(
+      sel_i.valid
+  )) |-> (int'(sel_i.e1) == ((int'($past(
+      sel_i.e1
+  )) + 1) % int'(E1S))));
+  a_slot_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) v11.valid |-> (v11.e1 == slot_pipe[11]));
+  a_slot_steps :
+  assert property (@(posedge clk) disable iff (!rst_n) (v11.valid && $past(
+      v11.valid
+  )) |-> (int'(slot_pipe[11]) == ((int'(slot_o) + 1) % int'(E1S))));
+  a_issue_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
     issue_w |-> ((stamp_w - now10_q) >= 16'(EGRESS_LEAD - EGRESS_WINDOW)));
-  a_period_range: assert property (@(posedge clk) disable iff (!rst_n)
+  a_period_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
     v11.valid |-> (pe11_q >= P_MIN) && (pe11_q <= P_MAX));
-  a_store_one_read: assert property (@(posedge clk) disable iff (!rst_n)
-    !(store_a_re_o && store_b_re_o));
-  a_data_avail: assert property (@(posedge clk) disable iff (!rst_n)
-    (v11.valid && v11.data && issue_q) |-> avail_ok(avail_of(v11.py.wbits, v11.st.rd)));
+  a_store_one_read :
+  assert property (@(posedge clk) disable iff (!rst_n) !(store_a_re_o && store_b_re_o));
+  a_data_avail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (v11.valid && v11.data && issue_q) |-> avail_ok(
+      avail_of(v11.py.wbits[15:3], v11.st.rd)
+  ));
 `endif
 
 endmodule

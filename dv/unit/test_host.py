@@ -1,0 +1,825 @@
+"""Host unit: APB, configuration commit, table port, counters, alarm tree, DCC FIFOs and cfg_cdc."""
+
+import os
+import random
+import sys
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
+
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
+
+N = int(os.environ.get("CPD_N", "1"))
+FRAME = 9 * 270 * N
+SECOND_FRAMES = 3
+UNITS = 6
+PERIOD_PS = 10000
+RX_PERIODS_PS = (10004, 9998)
+
+# register offsets, as documented
+ID, BUILD, SCRATCH, COMMIT, COMMIT_COUNT = 0x0000, 0x0004, 0x0008, 0x0010, 0x0014
+TBL_CTRL, TBL_INDEX, TBL_WDATA, TBL_RDATA = 0x0020, 0x0024, 0x0028, 0x002C
+IRQ_SUMMARY, IRQ_ENABLE = 0x0800, 0x0804
+LINE_STS, LINE_EVT, LINE_MASK = 0x0810, 0x0814, 0x0818
+GLOBAL_STS, GLOBAL_EVT, GLOBAL_MASK = 0x0830, 0x0834, 0x0838
+HO_SUMMARY, HO_MASK = 0x0840, 0x0844
+HO_STS, HO_EVT = 0x0900, 0x0980
+CNT_STATUS = 0x0C00
+TBL_COUNTERS = 12
+
+
+class Layout:
+    """Packed struct with its first field in the most significant bits."""
+
+    def __init__(self, fields):
+        self.fields = fields
+        self.width = sum(w for _, w in fields)
+
+    def pack(self, **values):
+        word, pos = 0, self.width
+        for name, w in self.fields:
+            pos -= w
+            word |= (values.get(name, 0) & ((1 << w) - 1)) << pos
+        return word
+
+    def unpack(self, word):
+        out, pos = {}, self.width
+        for name, w in self.fields:
+            pos -= w
+            out[name] = (word >> pos) & ((1 << w) - 1)
+        return out
+
+
+REQ = Layout([("valid", 1), ("write", 1), ("tbl", 4), ("index", 16), ("wdata", 32)])
+RSP = Layout([("ready", 1), ("err", 1), ("rdata", 32)])
+RPT = Layout([("b1_err", 4), ("b2_err", 10), ("m1_rei", 10), ("k1", 8), ("k2", 8),
+              ("k_change", 1), ("s1", 4), ("s1_change", 1), ("j0_change", 1),
+              ("ptr_inc", N), ("ptr_dec", N), ("ptr_ndf", N)])
+LINE_FIELDS = ["los", "oof", "lof", "ms_ais", "ms_rdi", "b2_exc", "b2_deg", "j0_tim"]
+HO_FIELDS = ["ais", "lop", "tim", "uneq", "plm", "rdi", "lom", "concat"]
+STATUS = Layout([("line", 16), ("rx_reset", 2), ("clk_dead", 2), ("ho", 16 * N),
+                 ("hopp_slip", 2 * N), ("msp_east", 1), ("msp_switch", 1), ("trib_seq_err", 1),
+                 ("dcc_ovf", 4), ("lo_change", 2), ("sncp_switch", 1), ("desync_slip", 1),
+                 ("mapper_slip", 1)])
+
+# the number of every counter, as documented
+LINE_CNT = 3 + 5 * N
+EVT_BASE = 2 * LINE_CNT
+EVT_FIXED = EVT_BASE + 2 * N
+CNT = EVT_FIXED + 9
+
+
+def framer_struct(oof_bad, if_good, lof_set, lof_clr, los_bits):
+    return (oof_bad << 28) | (if_good << 24) | (lof_set << 16) | (lof_clr << 8) | los_bits
+
+
+def framer_reg(oof_bad, if_good, lof_set, lof_clr, los_bits):
+    return oof_bad | (if_good << 4) | (lof_set << 8) | (lof_clr << 16) | (los_bits << 24)
+
+
+# (offset, mask, reset) of every shadow configuration register
+def cfg_registers():
+    regs = [(0x0100, 0xFFFFFFFF, framer_reg(4, 2, 24, 24, 255)),
+            (0x0104, 0x03FF03FF, 100 | (10 << 16)),
+            (0x0108, 0x0000010F, 8)]
+    for line in range(2):
+        regs += [(0x0110 + 16 * line + 4 * w, 0xFFFFFFFF, 0) for w in range(4)]
+    for port in range(2):
+        base = 0x0140 + 64 * port
+        regs += [(base, 0x00000F1F, 0x4 | (0xF << 8)), (base + 4, 0x00001FFF, 0),
+                 (base + 8, 0x00FFFFFF, 0)]
+        regs += [(base + 0x10 + 4 * w, 0xFFFFFFFF, 0) for w in range(4)]
+    regs += [(0x01C0, 0x000FFFFF, 0x0202), (0x01C4, (1 << N) - 1, 0),
+             (0x01D0, 0xFFFF0077, 40000 << 16), (0x01D4, 0x00FFFF77, 0x2 | (8 << 8) | (2 << 16)),
+             (0x01D8, 0xFFFF07FF, 40000 << 16),
+             (0x01DC, 0xFFFFFF07, (16 << 8) | (6 << 16) | (12 << 20) | (3 << 24) | (8 << 28)),
+             (0x01E0, 0x000000FF, 32)]
+    slot_mask = 0x7 | (((1 << max(1, (N - 1).bit_length())) - 1) << 8)
+    for s in range(N):
+        regs += [(0x0200 + 4 * s, slot_mask, 3 | (s << 8)), (0x0240 + 4 * s, slot_mask, 1 | (s << 8)),
+                 (0x0280 + 4 * s, slot_mask, 2 | (s << 8))]
+    return regs
+
+
+class Host:
+    def __init__(self, dut):
+        self.dut = dut
+        self.clk = dut.clk
+        self.cycle = 0
+        self.busy = 0
+        self.rsp = [0] * UNITS
+        self.status = {}
+        self.log = []
+
+    async def start(self):
+        d = self.dut
+        for name in ("psel", "penable", "pwrite", "paddr", "pwdata", "commit_busy", "tbl_rsp",
+                     "status", "rpt_valid", "rpt", "ho_cnt_valid", "ho_cnt", "dcc_pop"):
+            getattr(d, name).value = 0
+        d.tx_rst_n.value = 0
+        d.rx_w_rst_n.value = 0
+        d.rx_e_rst_n.value = 0
+        await Timer(1, unit="ns")
+        Clock(d.clk, PERIOD_PS, unit="ps").start()
+        Clock(d.rx_w_clk, RX_PERIODS_PS[0], unit="ps").start()
+        Clock(d.rx_e_clk, RX_PERIODS_PS[1], unit="ps").start()
+        await Timer(50, unit="ns")
+        d.rx_w_rst_n.value = 1
+        d.rx_e_rst_n.value = 1
+        await RisingEdge(d.clk)
+        d.tx_rst_n.value = 1
+        for _ in range(3):
+            await RisingEdge(d.clk)
+
+    async def access(self, addr, write, data=0, max_wait=200000):
+        """One APB transfer; returns read data, slave error and the number of wait states."""
+        d = self.dut
+        d.psel.value = 1
+        d.penable.value = 0
+        d.pwrite.value = int(write)
+        d.paddr.value = addr
+        d.pwdata.value = data if write else 0
+        await RisingEdge(self.clk)
+        d.penable.value = 1
+        waits = 0
+        while True:
+            await ReadOnly()
+            if int(d.pready.value):
+                rdata, err = int(d.prdata.value), int(d.pslverr.value)
+                break
+            await RisingEdge(self.clk)
+            waits += 1
+            assert waits < max_wait, f"no pready at 0x{addr:04x}"
+        await RisingEdge(self.clk)
+        d.psel.value = 0
+        d.penable.value = 0
+        return rdata, err, waits
+
+    async def read(self, addr, expect_err=0):
+        rdata, err, waits = await self.access(addr, False)
+        assert err == expect_err, f"read 0x{addr:04x}: pslverr {err}, expected {expect_err}"
+        return rdata
+
+    async def write(self, addr, data, expect_err=0):
+        _, err, waits = await self.access(addr, True, data)
+        assert err == expect_err, f"write 0x{addr:04x}: pslverr {err}, expected {expect_err}"
+        return waits
+
+    async def wait_commit(self):
+        for _ in range(4 * FRAME):
+            if not (await self.read(COMMIT)) & 1:
+                return
+        raise AssertionError("commit never completed")
+
+
+def run_sim(test, n=1, seed=1):
+    import cpd_sim
+    sources = cpd_sim.rtl_files("host", "txsoh/cpd_tx_timing.sv")
+    sources.append(Path(__file__).resolve().parent / "cpd_host_tb.sv")
+    cpd_sim.run("cpd_host_tb", sources, "test_host", f"txhost_host_{test}_n{n}", n=n, seed=seed,
+                testcase=test, extra_build_args=[f"-GSECOND_FRAMES={SECOND_FRAMES}"],
+                test_dir=Path(__file__).resolve().parent)
+
+
+@cocotb.test()
+async def apb_basics(dut):
+    """Wait states, identification, scratch, refusals, and pready held low through reset."""
+    h = Host(dut)
+    await h.start()
+
+    assert await h.read(ID) == 0x43504441
+    assert await h.read(BUILD) == (N | ((63 * N) << 16))
+    _, _, waits = await h.access(SCRATCH, False)
+    assert waits == 1, f"{waits} wait states"
+    assert await h.write(SCRATCH, 0xDEADBEEF) == 1
+    assert await h.read(SCRATCH) == 0xDEADBEEF
+
+    # refusals change nothing
+    await h.write(ID, 0x1234, expect_err=1)
+    await h.read(0x0FF0, expect_err=1)
+    await h.read(0x0009, expect_err=1)
+    await h.write(0x010C, 1, expect_err=1)
+    await h.read(0x0040, expect_err=1)
+    await h.write(0x0044, 1, expect_err=1)
+    await h.write(0x0500, 0, expect_err=1)
+    await h.read(0x0200 + 4 * N, expect_err=1)
+    await h.write(0x0200 + 4 * N, 1, expect_err=1)
+    await h.read(HO_STS + 4 * N, expect_err=1)
+    await h.write(IRQ_SUMMARY, 1, expect_err=1)
+    assert await h.read(SCRATCH) == 0xDEADBEEF
+
+    # an access that starts in the reset and one in the first cycle after it
+    await RisingEdge(dut.clk)
+    dut.tx_rst_n.value = 0
+    dut.psel.value = 1
+    dut.pwrite.value = 0
+    dut.paddr.value = SCRATCH
+    await RisingEdge(dut.clk)
+    dut.penable.value = 1
+    for _ in range(6):
+        await ReadOnly()
+        assert int(dut.pready.value) == 0, "pready high in reset"
+        await RisingEdge(dut.clk)
+    dut.tx_rst_n.value = 1
+    waits = 0
+    while True:
+        await ReadOnly()
+        if int(dut.pready.value):
+            break
+        await RisingEdge(dut.clk)
+        waits += 1
+    assert int(dut.prdata.value) == 0 and int(dut.pslverr.value) == 0
+    await RisingEdge(dut.clk)
+    dut.psel.value = 0
+    dut.penable.value = 0
+    assert 2 <= waits <= 4, f"access across reset took {waits} wait states"
+
+    await RisingEdge(dut.clk)
+    dut.tx_rst_n.value = 0
+    await RisingEdge(dut.clk)
+    dut.tx_rst_n.value = 1
+    rdata, err, waits = await h.access(ID, False)
+    assert (rdata, err) == (0x43504441, 0) and waits >= 2
+    dut._log.info("apb: access in the first cycle after reset took %d wait states", waits)
+
+
+@cocotb.test()
+async def config_registers(dut):
+    """Reset values, field masks, shadow against active, refusal while pending."""
+    h = Host(dut)
+    await h.start()
+    rng = random.Random(11)
+    regs = cfg_registers()
+    for addr, mask, reset in regs:
+        assert await h.read(addr) == reset, f"shadow 0x{addr:04x} reset"
+        assert await h.read(addr + 0x400) == reset, f"active 0x{addr:04x} reset"
+
+    written = {}
+    for addr, mask, reset in regs:
+        value = rng.getrandbits(32)
+        await h.write(addr, value)
+        written[addr] = value & mask
+    for addr, mask, reset in regs:
+        assert await h.read(addr) == written[addr], f"shadow 0x{addr:04x}"
+        assert await h.read(addr + 0x400) == reset, f"active 0x{addr:04x} moved before commit"
+
+    await h.write(COMMIT, 1)
+    await h.write(0x0100, 0, expect_err=1)
+    await h.write(COMMIT, 1, expect_err=1)
+    await h.wait_commit()
+    for addr, mask, reset in regs:
+        assert await h.read(addr + 0x400) == written[addr], f"active 0x{addr:04x} after commit"
+    assert await h.read(COMMIT_COUNT) == 1
+
+
+@cocotb.test()
+async def commit_at_frame_start(dut):
+    """The active copy moves exactly in a frame-start cycle, once per commit, and waits for the owners."""
+    h = Host(dut)
+    await h.start()
+    changes = []
+    commits = []
+    toggles = []
+
+    async def monitor():
+        last = None
+        last_toggle = None
+        while True:
+            await ReadOnly()
+            value = int(dut.cfg_framer.value)
+            if last is not None and value != last:
+                changes.append((h.cycle, int(dut.fs.value), value))
+            if int(dut.commit.value):
+                commits.append(h.cycle)
+            toggle = int(dut.cfg_toggle.value)
+            if last_toggle is not None and toggle != last_toggle:
+                toggles.append(h.cycle)
+            last, last_toggle = value, toggle
+            await RisingEdge(dut.clk)
+            h.cycle += 1
+
+    cocotb.start_soon(monitor())
+    rng = random.Random(5)
+    expected = []
+    for i in range(4):
+        fields = (rng.randrange(16), rng.randrange(16), rng.randrange(256), rng.randrange(256),
+                  rng.randrange(256))
+        await h.write(0x0100, framer_reg(*fields))
+        expected.append(framer_struct(*fields))
+        for _ in range(rng.randrange(FRAME)):
+            await RisingEdge(dut.clk)
+        if i == 2:
+            # an owner holds the commit after the flip
+            await h.write(COMMIT, 1)
+            dut.commit_busy.value = 0b000100
+            for _ in range(FRAME + 100):
+                await RisingEdge(dut.clk)
+            status = await h.read(COMMIT)
+            assert status & 1 and not status & 2 and (status >> 8) & 0x3F == 0b000100
+            await h.write(0x0100, 0, expect_err=1)
+            dut.commit_busy.value = 0
+        else:
+            await h.write(COMMIT, 1)
+        await h.wait_commit()
+
+    assert [v for _, _, v in changes] == expected, f"changes {changes}"
+    assert all(fs == 1 for _, fs, _ in changes), f"change outside a frame start: {changes}"
+    assert len(commits) == 4 and len(toggles) == 4
+    for (c, _, _), commit, toggle in zip(changes, commits, toggles):
+        assert 0 < c - commit <= FRAME + 1 and toggle == c + 1
+    assert await h.read(COMMIT_COUNT) == 4
+    events = await h.read(GLOBAL_EVT)
+    assert events & (1 << 15), "commit-done event"
+    dut._log.info("commit: flips at cycles %s", [c for c, _, _ in changes])
+
+
+@cocotb.test()
+async def table_access(dut):
+    """Routing, request held until ready, read data, refusals, and the waiting TBL_RDATA read."""
+    h = Host(dut)
+    await h.start()
+    rng = random.Random(3)
+    routes = {0: 0, 1: 0, 2: 1, 3: None, 4: 2, 5: 3, 6: 4, 7: 4, 10: 5, 11: 1, 13: 4}
+    seen = []
+
+    async def responder():
+        answered = False
+        while True:
+            await ReadOnly()
+            if answered:
+                answered = False
+                await RisingEdge(dut.clk)
+                dut.tbl_rsp.value = 0
+                continue
+            reqs = [REQ.unpack((int(dut.tbl_req.value) >> (REQ.width * u)) & ((1 << REQ.width) - 1))
+                    for u in range(UNITS)]
+            active = [u for u in range(UNITS) if reqs[u]["valid"]]
+            await RisingEdge(dut.clk)
+            dut.tbl_rsp.value = 0
+            assert len(active) <= 1, f"two requests {active}"
+            if active:
+                u = active[0]
+                r = reqs[u]
+                if not seen or seen[-1][1] is not None:
+                    seen.append([u, None, r])
+                    wait = 60 if r["index"] & 1 else rng.randrange(0, 10)
+                    seen[-1].append(wait)
+                entry = seen[-1]
+                assert entry[2] == r, "request changed while held"
+                if entry[3] == 0:
+                    err = int(r["index"] & 0xFF == 0xEE)
+                    rdata = (r["tbl"] << 24) | (u << 16) | (r["index"] & 0xFFFF)
+                    dut.tbl_rsp.value = RSP.pack(ready=1, err=err, rdata=rdata) << (RSP.width * u)
+                    entry[1] = (err, rdata)
+                    answered = True
+                else:
+                    entry[3] -= 1
+
+    cocotb.start_soon(responder())
+    for tbl in range(16):
+        for high in (0, 1):
+            for write in (0, 1):
+                index = (high << 15) | rng.randrange(0x7F00)
+                if rng.random() < 0.2:
+                    index = (index & 0xFF00) | 0xEE
+                wdata = rng.getrandbits(32)
+                await h.write(TBL_INDEX, index)
+                await h.write(TBL_WDATA, wdata)
+                before = len(seen)
+                await h.write(TBL_CTRL, tbl | (write << 8) | (1 << 16))
+                if tbl == TBL_COUNTERS:
+                    continue
+                port = routes.get(tbl, -1)
+                if port is None:
+                    port = 3 if high else 2
+                if port == -1:
+                    ctrl = await h.read(TBL_CTRL)
+                    assert ctrl & (1 << 18) and ctrl & (1 << 19) and not ctrl & (1 << 17)
+                    await h.read(TBL_RDATA, expect_err=1)
+                    assert len(seen) == before, "refused table reached a unit"
+                    continue
+                ctrl = await h.read(TBL_CTRL)
+                if index & 1:
+                    assert ctrl & (1 << 17), "busy during a long access"
+                    await h.write(TBL_INDEX, 0, expect_err=1)
+                    await h.write(TBL_CTRL, 1 << 16, expect_err=1)
+                err = index & 0xFF == 0xEE
+                if write:
+                    while (await h.read(TBL_CTRL)) & (1 << 17):
+                        pass
+                    await h.read(TBL_RDATA, expect_err=int(err))
+                else:
+                    rdata = await h.read(TBL_RDATA, expect_err=int(err))
+                    if not err:
+                        assert rdata == (tbl << 24) | (port << 16) | index
+                u, result, req = seen[-1][:3]
+                assert len(seen) == before + 1 and u == port, f"table {tbl} went to {u}, not {port}"
+                assert req == {"valid": 1, "write": write, "tbl": tbl, "index": index,
+                               "wdata": wdata}, req
+                ctrl = await h.read(TBL_CTRL)
+                assert bool(ctrl & (1 << 18)) == err and ctrl & (1 << 19)
+    dut._log.info("tables: %d accesses reached units", len(seen))
+
+
+class CounterModel:
+    """Interval sums by arrival cycle, the interval changing at every second mark."""
+
+    def __init__(self):
+        self.intervals = [[0] * CNT]
+        self.total = [0] * CNT
+
+    def sec(self):
+        self.intervals.append([0] * CNT)
+
+    def add(self, index, value):
+        self.intervals[-1][index] += value
+        self.total[index] += value
+
+
+@cocotb.test()
+async def counters(dut):
+    """Counter banks across second boundaries against sums of the stimulus."""
+    h = Host(dut)
+    await h.start()
+    rng = random.Random(9)
+    model = CounterModel()
+    state = {"cycle": 0}
+
+    plan = {"rpt": [-1, -1], "ho": [-1, -1], "phase": 0}
+
+    async def stimulus():
+        # arrivals are booked after the cycle they appear in shows whether it opens a new second
+        adds = []
+        while True:
+            await ReadOnly()
+            sec = int(dut.sec.value)
+            fs = int(dut.fs.value)
+            if sec:
+                model.sec()
+            for index, value in adds:
+                model.add(index, value)
+            adds = []
+            await RisingEdge(dut.clk)
+            state["cycle"] += 1
+            if fs:
+                plan["phase"] = 0
+                plan["rpt"] = [rng.randrange(FRAME - 1) if rng.random() < 0.9 else -1 for _ in range(2)]
+                plan["ho"] = [rng.randrange(FRAME - 1) if rng.random() < 0.9 else -1 for _ in range(2)]
+            else:
+                plan["phase"] += 1
+            rv, ho_v = 0, 0
+            rpts, hos = 0, 0
+            status = {}
+            for line in range(2):
+                if plan["rpt"][line] == plan["phase"]:
+                    f = dict(b1_err=rng.randrange(9), b2_err=rng.randrange(24 * N + 1),
+                             m1_rei=rng.randrange(24 * N + 1), ptr_inc=rng.getrandbits(N),
+                             ptr_dec=rng.getrandbits(N), ptr_ndf=rng.getrandbits(N))
+                    rv |= 1 << line
+                    rpts |= RPT.pack(**f) << (RPT.width * line)
+                    base = line * LINE_CNT
+                    adds.append((base + 0, f["b1_err"]))
+                    adds.append((base + 1, f["b2_err"]))
+                    adds.append((base + 2, f["m1_rei"]))
+                    for s in range(N):
+                        adds.append((base + 3 + s, (f["ptr_inc"] >> s) & 1))
+                        adds.append((base + 3 + N + s, (f["ptr_dec"] >> s) & 1))
+                        adds.append((base + 3 + 2 * N + s, (f["ptr_ndf"] >> s) & 1))
+                if plan["ho"][line] == plan["phase"]:
+                    ho_v |= 1 << line
+                    for s in range(N):
+                        b3, g1 = rng.randrange(16), rng.randrange(16)
+                        hos |= ((b3 << 4) | g1) << (8 * (s + N * line))
+                        adds.append((line * LINE_CNT + 3 + 3 * N + s, b3))
+                        adds.append((line * LINE_CNT + 3 + 4 * N + s, g1))
+            slips = 0
+            for bit in range(2 * N):
+                if rng.random() < 0.002:
+                    slips |= 1 << bit
+                    adds.append((EVT_BASE + bit, 1))
+            pulses = {}
+            for k, name in enumerate(("msp_switch", "sncp_switch", "trib_seq_err", "desync_slip",
+                                      "mapper_slip")):
+                pulses[name] = int(rng.random() < (0.3 if name == "trib_seq_err" else 0.001))
+                adds.append((EVT_FIXED + k, pulses[name]))
+            ovf = 0
+            for bit in range(4):
+                if rng.random() < 0.002:
+                    ovf |= 1 << bit
+                    adds.append((EVT_FIXED + 5 + bit, 1))
+            dut.rpt_valid.value = rv
+            dut.rpt.value = rpts
+            dut.ho_cnt_valid.value = ho_v
+            dut.ho_cnt.value = hos
+            dut.status.value = STATUS.pack(hopp_slip=slips, dcc_ovf=ovf, **pulses)
+
+    cocotb.start_soon(stimulus())
+
+    async def read_counter(bank, index):
+        await h.write(TBL_INDEX, (bank << 14) | index)
+        await h.write(TBL_CTRL, TBL_COUNTERS | (1 << 16))
+        return await h.read(TBL_RDATA)
+
+    # before the first second the snapshot bank reads as zero
+    assert (await h.read(CNT_STATUS)) & 0x1FFFF == 0
+    assert await read_counter(0, 1) == 0
+    await h.write(TBL_INDEX, CNT)
+    await h.write(TBL_CTRL, TBL_COUNTERS | (1 << 16))
+    await h.read(TBL_RDATA, expect_err=1)
+    await h.write(TBL_INDEX, 3 << 14)
+    await h.write(TBL_CTRL, TBL_COUNTERS | (1 << 16))
+    await h.read(TBL_RDATA, expect_err=1)
+    await h.write(TBL_CTRL, TBL_COUNTERS | (1 << 8) | (1 << 16))
+    await h.read(TBL_RDATA, expect_err=1)
+
+    checked = 0
+    for interval in range(1, 4):
+        while ((await h.read(CNT_STATUS)) & 0xFFFF) < interval:
+            pass
+        while (await h.read(CNT_STATUS)) & (1 << 17):
+            pass
+        status = await h.read(CNT_STATUS)
+        assert status & (1 << 16) and status & 0xFFFF == interval
+        indices = range(CNT) if N == 1 else sorted(rng.sample(range(CNT), 40))
+        for index in indices:
+            got = await read_counter(0, index)
+            assert got == model.intervals[interval - 1][index], \
+                f"interval {interval} counter {index}: {got}, expected {model.intervals[interval - 1][index]}"
+            checked += 1
+        assert ((await h.read(CNT_STATUS)) & 0xFFFF) == interval, "reads ran past the next second"
+
+    # running total and current bank mid-interval, with the stimulus stopped
+    dut.rpt_valid.value = 0
+    for index in range(0, CNT, 3):
+        total = await read_counter(2, index)
+        assert model.total[index] - 40 <= total <= model.total[index]
+    dut._log.info("counters: %d snapshot values checked over 3 intervals", checked)
+
+
+@cocotb.test()
+async def alarm_tree(dut):
+    """Status levels, change events, W1C, masks, summaries and irq."""
+    h = Host(dut)
+    await h.start()
+    rng = random.Random(21)
+
+    def line_word(los=0, oof=0, lof=0, ms_ais=0, ms_rdi=0, b2_exc=0, b2_deg=0, j0_tim=0):
+        v = dict(los=los, oof=oof, lof=lof, ms_ais=ms_ais, ms_rdi=ms_rdi, b2_exc=b2_exc,
+                 b2_deg=b2_deg, j0_tim=j0_tim)
+        return sum(v[name] << (7 - i) for i, name in enumerate(LINE_FIELDS))
+
+    async def settle():
+        for _ in range(4):
+            await RisingEdge(dut.clk)
+
+    # clear whatever reset left behind
+    for line in range(2):
+        await h.write(LINE_EVT + 16 * line, 0x1FFFFF)
+        for s in range(N):
+            await h.write(HO_EVT + 64 * line + 4 * s, 0x1FF)
+    await h.write(GLOBAL_EVT, 0xFFFF)
+    assert await h.read(LINE_EVT) == 0 and int(dut.irq.value) == 0
+
+    # a level raises an event on each edge and is readable as status
+    los_lof = line_word(los=1, lof=1)
+    dut.status.value = STATUS.pack(line=los_lof << 8, rx_reset=0b10)
+    await settle()
+    assert await h.read(LINE_STS + 16) == 0b101 | (1 << 8)
+    assert await h.read(LINE_EVT + 16) == 0b101 | (1 << 8)
+    assert await h.read(LINE_EVT) == 0
+    assert int(dut.irq.value) == 0, "irq without enable"
+    await h.write(LINE_MASK + 16, 0b100)
+    await h.write(IRQ_ENABLE, 0b00010)
+    await settle()
+    assert await h.read(IRQ_SUMMARY) == 0b00010 and int(dut.irq.value) == 1
+    await h.write(LINE_EVT + 16, 0b100)
+    await settle()
+    assert await h.read(LINE_EVT + 16) == 0b001 | (1 << 8) and int(dut.irq.value) == 0
+
+    # the falling edge sets the event again
+    dut.status.value = STATUS.pack(line=line_word(los=1) << 8, rx_reset=0b10)
+    await settle()
+    assert await h.read(LINE_EVT + 16) & 0b100 and int(dut.irq.value) == 1
+    await h.write(LINE_EVT + 16, 0x1FFFFF)
+    await settle()
+    assert int(dut.irq.value) == 0
+
+    # report pulses, dcc overflow and the global group
+    rpt = RPT.pack(k_change=1, j0_change=1)
+    dut.rpt.value = rpt
+    dut.rpt_valid.value = 0b01
+    dut.status.value = STATUS.pack(line=line_word(los=1) << 8, rx_reset=0b10, dcc_ovf=0b0010,
+                                   msp_east=1, sncp_switch=1)
+    await RisingEdge(dut.clk)
+    dut.rpt_valid.value = 0
+    dut.status.value = STATUS.pack(line=line_word(los=1) << 8, rx_reset=0b10, msp_east=1)
+    await settle()
+    assert await h.read(LINE_EVT) == (1 << 16) | (1 << 18) | (1 << 20)
+    assert await h.read(LINE_STS) == 0
+    assert await h.read(GLOBAL_STS) == 1
+    assert await h.read(GLOBAL_EVT) == 1 | (1 << 9)
+    await h.write(GLOBAL_MASK, 1 << 9)
+    await h.write(IRQ_ENABLE, 0b10000)
+    await settle()
+    assert int(dut.irq.value) == 1 and await h.read(IRQ_SUMMARY) == 0b10000
+    await h.write(GLOBAL_EVT, 1 << 9)
+    await settle()
+    assert int(dut.irq.value) == 0
+
+    # high-order paths, one slot at a time
+    await h.write(HO_MASK + 4, 0x1FF)
+    await h.write(IRQ_ENABLE, 0b01000)
+    for trial in range(4):
+        s = rng.randrange(N)
+        bit = rng.randrange(8)
+        ho = (1 << (7 - bit)) << (8 * (s + N))
+        dut.status.value = STATUS.pack(line=line_word(los=1) << 8, rx_reset=0b10, msp_east=1,
+                                       ho=ho)
+        await settle()
+        assert await h.read(HO_STS + 64 + 4 * s) == 1 << bit
+        assert await h.read(HO_EVT + 64 + 4 * s) == 1 << bit
+        assert await h.read(HO_SUMMARY) == 1 << (16 + s)
+        assert int(dut.irq.value) == 1
+        dut.status.value = STATUS.pack(line=line_word(los=1) << 8, rx_reset=0b10, msp_east=1,
+                                       hopp_slip=1 << (s + N))
+        await RisingEdge(dut.clk)
+        dut.status.value = STATUS.pack(line=line_word(los=1) << 8, rx_reset=0b10, msp_east=1)
+        await settle()
+        assert await h.read(HO_EVT + 64 + 4 * s) == (1 << bit) | (1 << 8)
+        await h.write(HO_EVT + 64 + 4 * s, 0x1FF)
+        await settle()
+        assert int(dut.irq.value) == 0 and await h.read(HO_SUMMARY) == 0
+
+    # a change in the same cycle as its clear keeps the event
+    await h.write(LINE_MASK, 1 << 16)
+    await h.write(IRQ_ENABLE, 0b00001)
+    dut.rpt.value = RPT.pack(k_change=1)
+    dut.psel.value = 1
+    dut.pwrite.value = 1
+    dut.paddr.value = LINE_EVT
+    dut.pwdata.value = 1 << 16
+    await RisingEdge(dut.clk)
+    dut.penable.value = 1
+    await ReadOnly()
+    await RisingEdge(dut.clk)
+    dut.rpt_valid.value = 0b01
+    await RisingEdge(dut.clk)
+    dut.rpt_valid.value = 0
+    dut.psel.value = 0
+    dut.penable.value = 0
+    await settle()
+    assert await h.read(LINE_EVT) & (1 << 16), "clear won over a new event"
+
+
+@cocotb.test()
+async def transmit_dcc(dut):
+    """Bytes written through APB leave in order, a full FIFO refuses, and the level is shown."""
+    h = Host(dut)
+    await h.start()
+    rng = random.Random(4)
+    sent = {i: [] for i in range(4)}
+    for fifo in range(4):
+        addr = 0x0040 + 8 * fifo
+        for i in range(32):
+            value = rng.randrange(256)
+            await h.write(addr, value)
+            sent[fifo].append(value)
+        await h.write(addr, 0x55, expect_err=1)
+        assert await h.read(addr + 4) == 32
+    got = {i: [] for i in range(4)}
+    pop = 0
+    for _ in range(400):
+        await ReadOnly()
+        avail = int(dut.dcc_avail.value)
+        data = int(dut.dcc_byte.value)
+        await RisingEdge(dut.clk)
+        last_pop, pop = pop, 0
+        for fifo in range(4):
+            if avail >> fifo & 1 and not last_pop >> fifo & 1 and rng.random() < 0.4:
+                pop |= 1 << fifo
+                got[fifo].append((data >> (8 * fifo)) & 0xFF)
+        dut.dcc_pop.value = pop
+    await RisingEdge(dut.clk)
+    dut.dcc_pop.value = 0
+    assert got == sent
+    assert await h.read(0x0044) == 0
+
+
+@cocotb.test()
+async def cfg_cdc_resets(dut):
+    """Each reset alone after an odd and an even number of commits, with an access right after it."""
+    h = Host(dut)
+    await h.start()
+    rng = random.Random(13)
+    reset_value = framer_struct(4, 2, 24, 24, 255)
+
+    def rx_framer(line):
+        return (int(dut.cfg_rx_framer.value) >> (32 * line)) & 0xFFFFFFFF
+
+    async def frames(count):
+        for _ in range(int(count * FRAME * 1.1)):
+            await RisingEdge(dut.clk)
+
+    async def commit_value():
+        fields = (rng.randrange(16), rng.randrange(16), rng.randrange(256), rng.randrange(256),
+                  rng.randrange(256))
+        await h.write(0x0100, framer_reg(*fields))
+        await h.write(COMMIT, 1)
+        await h.wait_commit()
+        return framer_struct(*fields)
+
+    await frames(1)
+    assert rx_framer(0) == reset_value and rx_framer(1) == reset_value
+    active = reset_value
+    commits = 0
+    for count in (1, 2, 3, 2):
+        for _ in range(count):
+            active = await commit_value()
+            commits += 1
+        await frames(2)
+        assert rx_framer(0) == active and rx_framer(1) == active, "receive copies after commit"
+
+        # receive reset alone, west then east
+        for line, name in ((0, "rx_w_rst_n"), (1, "rx_e_rst_n")):
+            getattr(dut, name).value = 0
+            await frames(0.1)
+            assert rx_framer(line) == reset_value, "receive copy in reset"
+            getattr(dut, name).value = 1
+            for _ in range(12):
+                await RisingEdge(dut.clk)
+            assert rx_framer(line) == active, \
+                f"after {commits} commits the receive reset did not load the snapshot"
+
+        # transmit reset alone: the receive side keeps its copy until the first commit after it
+        dut.tx_rst_n.value = 0
+        await frames(0.1)
+        assert rx_framer(0) == active and rx_framer(1) == active
+        dut.tx_rst_n.value = 1
+        await RisingEdge(dut.clk)
+        rdata, err, waits = await h.access(0x0100, False)
+        assert (rdata, err) == (framer_reg(4, 2, 24, 24, 255), 0)
+        await frames(2)
+        assert rx_framer(0) == active and rx_framer(1) == active, \
+            f"after {commits} commits the transmit reset changed the receive copy"
+        await h.write(COMMIT, 1)
+        await h.wait_commit()
+        await frames(2)
+        active = reset_value
+        assert rx_framer(0) == active and rx_framer(1) == active, "first commit after reset"
+        commits = 0
+
+    # a commit whose flip lands while a receive domain is in reset reaches it on release
+    await h.write(0x0100, framer_reg(1, 1, 1, 1, 1))
+    dut.rx_e_rst_n.value = 0
+    await h.write(COMMIT, 1)
+    await h.wait_commit()
+    dut.rx_e_rst_n.value = 1
+    for _ in range(12):
+        await RisingEdge(dut.clk)
+    assert rx_framer(1) == framer_struct(1, 1, 1, 1, 1)
+
+
+def test_host_apb():
+    run_sim("apb_basics")
+
+
+def test_host_config():
+    run_sim("config_registers")
+
+
+def test_host_config_large():
+    run_sim("config_registers", n=16)
+
+
+def test_host_commit():
+    run_sim("commit_at_frame_start")
+
+
+def test_host_tables():
+    run_sim("table_access")
+
+
+def test_host_counters():
+    run_sim("counters")
+
+
+def test_host_counters_large():
+    run_sim("counters", n=16)
+
+
+def test_host_alarms():
+    run_sim("alarm_tree")
+
+
+def test_host_alarms_large():
+    run_sim("alarm_tree", n=16)
+
+
+def test_host_dcc():
+    run_sim("transmit_dcc")
+
+
+def test_host_cfg_cdc():
+    run_sim("cfg_cdc_resets")

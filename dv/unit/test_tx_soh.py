@@ -1,0 +1,425 @@
+"""Transmit timing generator and transmit SOH against an independent frame model."""
+
+import os
+import random
+import sys
+from pathlib import Path
+
+import cocotb
+import pytest
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
+from cocotb.utils import get_sim_time
+
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
+
+N = int(os.environ.get("CPD_N", "1"))
+ROWS = 9
+COLS = 270 * N
+SOH = 9 * N
+FRAME = ROWS * COLS
+E1S = 63 * N
+STEP = 2048 // N
+PERIOD_NS = 10
+COL_M1 = 5 if N == 1 else 5 * N + 2
+M1_MAX = 24 if N == 1 else 255
+LATENCY = 3
+
+
+def keystream(count):
+    """G.707 frame-synchronous scrambler, x^7 + x^6 + 1, seeded with all ones."""
+    bits = [1] * 7
+    while len(bits) < 8 * count:
+        bits.append(bits[-6] ^ bits[-7])
+    out = []
+    for i in range(count):
+        byte = 0
+        for b in bits[8 * i:8 * i + 8]:
+            byte = (byte << 1) | b
+        out.append(byte)
+    return out
+
+
+KEYSTREAM = keystream(FRAME - SOH)
+
+
+def scramble_index(row, col):
+    if row == 0:
+        return col - SOH
+    return (COLS - SOH) + (row - 1) * COLS + col
+
+
+class TimingModel:
+    """Expected stage-0 timing for cycle c after reset."""
+
+    def __init__(self, second_frames):
+        self.second_frames = second_frames
+
+    def at(self, c):
+        col = c % COLS
+        row = (c // COLS) % ROWS
+        frame_full = c // FRAME
+        fs = row == 0 and col == 0
+        ttb = (c * STEP // 1215) % 65536
+        tick = c > 0 and (c * STEP // 1215) != ((c - 1) * STEP // 1215)
+        sec = fs and frame_full > 0 and frame_full % self.second_frames == 0
+        return {
+            "fs": int(fs), "row": row, "col": col, "slot": col % N,
+            "mf": frame_full % 4, "frame": frame_full % 65536, "sec": int(sec),
+            "ttb": ttb, "ttb_tick": int(tick), "trib_slot": c % E1S,
+        }
+
+
+class PortConfig:
+    def __init__(self):
+        self.force_ms_ais = 0
+        self.force_ms_rdi = 0
+        self.auto_ms_rdi = 1
+        self.b1_inv = 0
+        self.b2_inv = 0
+        self.k1 = 0
+        self.k2 = 0
+        self.s1 = 0xF
+        self.e1 = 0
+        self.e2 = 0
+        self.f1 = 0
+        self.j0 = [0] * 16
+        self.los = 0
+        self.lof = 0
+        self.ms_ais = 0
+
+    def copy(self):
+        other = PortConfig()
+        other.__dict__.update({k: (list(v) if isinstance(v, list) else v)
+                               for k, v in self.__dict__.items()})
+        return other
+
+
+class PortModel:
+    """One transmit port: SOH insertion, B1, B2, M1, DCC, MS-AIS and scrambling."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.frame = -1
+        self.b1_acc = 0
+        self.b1_prev = None
+        self.b2_acc = [0] * (3 * N)
+        self.b2_prev = None
+        self.m1 = 0
+        self.dcc = [[], []]
+        self.checkable_b = False
+
+    def report(self, count):
+        self.m1 = min(self.m1 + count, M1_MAX)
+
+    def byte(self, row, col, data, cfg):
+        """Expected line byte and whether it may be compared."""
+        checkable = True
+        if row == 0 and col == 0:
+            self.frame += 1
+            if self.frame > 0:
+                self.b1_prev = self.b1_acc
+                self.b2_prev = list(self.b2_acc)
+            self.b1_acc = 0
+            self.b2_acc = [0] * (3 * N)
+        rsoh = row < 3 and col < SOH
+        raw = data
+        if col < SOH and row != 3:
+            raw = 0x00
+            third = col in (0, 3 * N, 6 * N)
+            if row == 0:
+                if col < 3 * N:
+                    raw = 0xF6
+                elif col < 6 * N:
+                    raw = 0x28
+                elif col == 6 * N:
+                    raw = cfg.j0[self.frame % 16]
+                else:
+                    raw = 0xCC
+            elif row == 1 and col == 0:
+                checkable = self.b1_prev is not None
+                raw = (self.b1_prev or 0) ^ (0xFF if cfg.b1_inv else 0)
+            elif row == 1 and col == 3 * N:
+                raw = cfg.e1
+            elif row == 1 and col == 6 * N:
+                raw = cfg.f1
+            elif row in (2, 5, 6, 7) and third:
+                queue = self.dcc[0 if row == 2 else 1]
+                raw = queue.pop(0) if queue else 0x7E
+            elif row == 4 and col < 3 * N:
+                checkable = self.b2_prev is not None
+                raw = (self.b2_prev[col] if self.b2_prev else 0) ^ (0xFF if cfg.b2_inv else 0)
+            elif row == 4 and col == 3 * N:
+                raw = cfg.k1
+            elif row == 4 and col == 6 * N:
+                rdi = cfg.force_ms_rdi or (cfg.auto_ms_rdi and (cfg.los or cfg.lof or cfg.ms_ais))
+                raw = (cfg.k2 << 3) | (0b110 if rdi else 0)
+            elif row == 8 and col == 0:
+                raw = cfg.s1
+            elif row == 8 and col == COL_M1:
+                raw = self.m1
+                self.m1 = 0
+            elif row == 8 and col == 6 * N:
+                raw = cfg.e2
+        if cfg.force_ms_ais and not rsoh:
+            raw = 0xFF
+        if row == 0 and col < SOH:
+            out = raw
+        else:
+            out = raw ^ KEYSTREAM[scramble_index(row, col)]
+        return out, checkable
+
+    def observe(self, row, col, out):
+        """Parity runs over the bytes actually sent, since the first frame after reset has no defined B1 or B2."""
+        self.b1_acc ^= out
+        if not (row < 3 and col < SOH):
+            raw = out if row == 0 and col < SOH else out ^ KEYSTREAM[scramble_index(row, col)]
+            self.b2_acc[col % (3 * N)] ^= raw
+
+
+def pack(values, width):
+    word = 0
+    for i, v in enumerate(values):
+        word |= (v & ((1 << width) - 1)) << (width * i)
+    return word
+
+
+class Bench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.cfg = [PortConfig(), PortConfig()]
+        self.ports = [PortModel(), PortModel()]
+        self.sched = {}
+
+    def drive_cfg(self):
+        d, c = self.dut, self.cfg
+        d.force_ms_ais.value = pack([p.force_ms_ais for p in c], 1)
+        d.force_ms_rdi.value = pack([p.force_ms_rdi for p in c], 1)
+        d.auto_ms_rdi.value = pack([p.auto_ms_rdi for p in c], 1)
+        d.b1_inv.value = pack([p.b1_inv for p in c], 1)
+        d.b2_inv.value = pack([p.b2_inv for p in c], 1)
+        d.k1.value = pack([p.k1 for p in c], 8)
+        d.k2.value = pack([p.k2 for p in c], 5)
+        d.s1.value = pack([p.s1 for p in c], 4)
+        d.e1.value = pack([p.e1 for p in c], 8)
+        d.e2.value = pack([p.e2 for p in c], 8)
+        d.f1.value = pack([p.f1 for p in c], 8)
+        d.j0.value = pack([pack(p.j0, 8) for p in c], 128)
+        d.los.value = pack([p.los for p in c], 1)
+        d.lof.value = pack([p.lof for p in c], 1)
+        d.ms_ais.value = pack([p.ms_ais for p in c], 1)
+
+
+async def start(dut, bench=None):
+    Clock(dut.clk, PERIOD_NS, unit="ns").start()
+    (bench or Bench(dut)).drive_cfg()
+    for name in ("rpt_valid", "rpt_b2_err", "dcc_push", "dcc_data"):
+        getattr(dut, name).value = 0
+    dut.rst_n.value = 0
+    for _ in range(4):
+        await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+
+
+def read_timing(dut):
+    return {
+        "fs": int(dut.fs.value), "row": int(dut.row.value), "col": int(dut.col.value),
+        "slot": int(dut.slot.value), "mf": int(dut.mf.value), "frame": int(dut.frame.value),
+        "sec": int(dut.sec.value), "ttb": int(dut.ttb.value), "ttb_tick": int(dut.ttb_tick.value),
+        "trib_slot": int(dut.trib_slot.value),
+    }
+
+
+@cocotb.test()
+async def timing_generator(dut):
+    """Every stage-0 field per cycle, the TTB across its 16-frame wrap, and the one-second mark."""
+    second_frames = int(os.environ.get("TX_SECOND_FRAMES", "8000"))
+    model = TimingModel(second_frames)
+    await start(dut)
+    t0 = get_sim_time("ns")
+    checked = 0
+
+    async def check_span(first, count):
+        nonlocal checked
+        now = (get_sim_time("ns") - t0) // PERIOD_NS
+        assert now <= first, "span already passed"
+        if first > now:
+            await Timer((first - now) * PERIOD_NS, unit="ns")
+        for _ in range(count):
+            await ReadOnly()
+            c = (get_sim_time("ns") - t0) // PERIOD_NS
+            got = read_timing(dut)
+            exp = model.at(c)
+            assert got == exp, f"cycle {c}: got {got}, expected {exp}"
+            checked += 1
+            await RisingEdge(dut.clk)
+
+    # the first frames cycle by cycle, then the wrap of the ttb after 16 frames
+    first_span = 2 * FRAME if N == 1 else FRAME // 4
+    await check_span(0, first_span)
+    await check_span(16 * FRAME - 300, 600)
+
+    # ttb is exactly 4096 per frame at every frame start up to the wrap
+    for f in (1, 5, 15, 16, 17):
+        await check_span(f * FRAME - 1, 2) if f * FRAME - 1 > 16 * FRAME + 300 else None
+
+    # one-second mark, just before and after the first boundary
+    await check_span(second_frames * FRAME - 5, 10)
+    if N == 1 or second_frames < 10:
+        await check_span(2 * second_frames * FRAME - 5, 10)
+    dut._log.info("timing: %d cycles checked, second = %d frames", checked, second_frames)
+
+
+@cocotb.test()
+async def section_overhead(dut):
+    """Every output byte of both ports against the frame model, with a reset in mid-traffic."""
+    rng = random.Random(7)
+    bench = Bench(dut)
+    for port in bench.cfg:
+        port.k1 = rng.randrange(256)
+        port.k2 = rng.randrange(32)
+        port.s1 = rng.randrange(16)
+        port.e1 = rng.randrange(256)
+        port.e2 = rng.randrange(256)
+        port.f1 = rng.randrange(256)
+        port.j0 = [rng.randrange(256) for _ in range(16)]
+    await start(dut, bench)
+
+    frames_before_reset = 6 if N == 1 else 4
+    frames_after_reset = 18 if N == 1 else 2
+    reset_frame, reset_row, reset_col = frames_before_reset, 5, 10
+    dcc_plan = {(0, 0): 10, (0, 1): 20, (1, 0): 4, (1, 1): 30}
+
+    def scenario(frame):
+        """Changes made while row 1 column 2 is processed, a byte that no setting touches."""
+        c0, c1 = bench.cfg
+        if frame == 1:
+            c0.los = 1
+            return [(0, 5), (1, 300 if N > 1 else 30)]
+        if frame == 2:
+            c0.los = 0
+            c1.force_ms_rdi = 1
+            c0.b1_inv = 1
+            return [(0, 20), (0, 10)]
+        if frame == 3:
+            c0.b1_inv = 0
+            c1.b2_inv = 1
+            c1.force_ms_ais = 1
+            c0.auto_ms_rdi = 0
+            c0.lof = 1
+            return [(1, 7)]
+        if frame == 4:
+            c1.force_ms_ais = 0
+            c1.b2_inv = 0
+            c1.force_ms_rdi = 0
+            c0.auto_ms_rdi = 1
+            return []
+        if frame == 5:
+            c0.lof = 0
+            c1.ms_ais = 1
+            return [(0, 3), (1, 4)]
+        return []
+
+    def plan_pushes():
+        return [(port, kind, rng.randrange(256))
+                for (port, kind), count in dcc_plan.items() for _ in range(count)]
+
+    history = []
+    pushes = plan_pushes()
+    reports = []
+    compared = 0
+    mismatches = []
+    frame = -1
+    reset_done = False
+    reset_cycles = 0
+    idle_bytes = 0
+
+    while True:
+        await ReadOnly()
+        if not reset_cycles:
+            row, col, data = int(dut.row.value), int(dut.col.value), int(dut.beat_data.value)
+            if row == 0 and col == 0:
+                frame += 1
+            history.append((row, col, data, [c.copy() for c in bench.cfg]))
+            if len(history) > LATENCY:
+                h_row, h_col, h_data, h_cfg = history[-1 - LATENCY]
+                outs = (int(dut.tx_w_data.value), int(dut.tx_e_data.value))
+                if h_row in (2, 5, 6, 7) and h_col in (0, 3 * N, 6 * N):
+                    idle_bytes += int(not bench.ports[0].dcc[0 if h_row == 2 else 1])
+                for p in range(2):
+                    exp, ok = bench.ports[p].byte(h_row, h_col, h_data, h_cfg[p])
+                    bench.ports[p].observe(h_row, h_col, outs[p])
+                    if ok:
+                        compared += 1
+                        if outs[p] != exp and len(mismatches) < 10:
+                            mismatches.append((p, frame, h_row, h_col, hex(outs[p]), hex(exp)))
+            if reset_done and frame >= frames_after_reset:
+                break
+
+        await RisingEdge(dut.clk)
+        dut.rpt_valid.value = 0
+        dut.dcc_push.value = 0
+
+        # reset in mid-traffic, held for three cycles
+        if reset_cycles:
+            reset_cycles -= 1
+            if reset_cycles == 0:
+                dut.rst_n.value = 1
+                for port in bench.ports:
+                    port.reset()
+                history = []
+                frame = -1
+                pushes = plan_pushes()
+            continue
+
+        last = history[-1][:2]
+        if not reset_done and frame == reset_frame and last == (reset_row, reset_col):
+            dut.rst_n.value = 0
+            reset_done = True
+            reset_cycles = 3
+            continue
+        if last == (1, 1) and not reset_done:
+            reports = scenario(frame)
+            bench.drive_cfg()
+        elif reports and last[0] == 1:
+            port, count = reports.pop(0)
+            bench.ports[port].report(count)
+            dut.rpt_valid.value = 1 << port
+            dut.rpt_b2_err.value = count << (10 * port)
+        if pushes:
+            port, kind, value = pushes.pop(0)
+            dut.dcc_push.value = 1 << (2 * port + kind)
+            dut.dcc_data.value = value
+            bench.ports[port].dcc[kind].append(value)
+
+    assert not mismatches, f"port, frame, row, col, seen, expected: {mismatches}"
+    dut._log.info("soh: %d bytes compared on both ports, %d idle dcc slots", compared, idle_bytes)
+    assert compared > 2 * (frames_before_reset + frames_after_reset - 2) * FRAME
+    assert idle_bytes > 0
+
+
+def run(test, n, seed=1, extra=(), env=None):
+    import cpd_sim
+    sources = cpd_sim.rtl_files("txsoh", "host/cpd_host_dcc_fifo.sv")
+    sources.append(Path(__file__).resolve().parent / "cpd_tx_soh_tb.sv")
+    cpd_sim.run("cpd_tx_soh_tb", sources, "test_tx_soh", f"txhost_tx_soh_{test}_n{n}", n=n,
+                seed=seed, testcase=test, extra_build_args=extra, extra_env=env,
+                test_dir=Path(__file__).resolve().parent)
+
+
+def test_timing_small():
+    run("timing_generator", 1)
+
+
+def test_timing_large_short_second():
+    run("timing_generator", 16, extra=["-GSECOND_FRAMES=3"], env={"TX_SECOND_FRAMES": "3"})
+
+
+def test_soh_small():
+    run("section_overhead", 1, seed=3)
+
+
+def test_soh_large():
+    run("section_overhead", 16, seed=5)

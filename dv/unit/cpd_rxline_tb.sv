@@ -37,8 +37,13 @@ module cpd_rxline_tb
     output logic         dcc_valid_in_reset
 );
 
-  localparam int unsigned MEM_DEPTH = 1 << 19;
+  localparam int unsigned MEM_DEPTH = 1 << 20;
   localparam int unsigned LOG_DEPTH = 1 << 12;
+
+  // Assertions are held off while the testbench reset is low. A reset synchronizer that powers up low
+  // gives its flops no falling edge, so they keep random values until the first clock edge.
+  always @(negedge tb_rst_n) $assertoff;
+  always @(posedge tb_rst_n) $asserton;
 
   // resets as at the top
   logic rx_rst_sync_n;
@@ -72,7 +77,7 @@ module cpd_rxline_tb
       play_index <= '0;
       line_data  <= '0;
     end else if (play) begin
-      line_data  <= stim[play_index[18:0]];
+      line_data  <= stim[play_index[19:0]];
       play_index <= (play_index + 1 >= stim_len) ? '0 : play_index + 1;
     end
   end
@@ -166,7 +171,7 @@ module cpd_rxline_tb
 
   always_ff @(posedge rx_clk) begin
     if (play && (cap_count < MEM_DEPTH)) begin
-      cap[cap_count[18:0]] <= {
+      cap[cap_count[19:0]] <= {
         frm_beat.valid,
         frm_beat.pos.fs,
         4'(frm_beat.pos.row),

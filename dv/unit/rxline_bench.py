@@ -20,6 +20,9 @@ DEFAULTS = dict(oof_bad=4, if_good=2, lof_set=24, lof_clr=24, los_bits=255,
                 ready_mode=0)
 
 
+_CLOCKS = {}
+
+
 def build_n():
     return int(os.environ.get("CPD_N", "1"))
 
@@ -36,6 +39,11 @@ class Bench:
         settings.update(cfg)
         for name, value in settings.items():
             getattr(dut, name).value = value
+        # a falling edge on every reset, so the asynchronous resets act before the first clock edge
+        dut.tb_rst_n.value = 1
+        dut.rx_rst_n.value = 1
+        dut.tx_rst_n.value = 1
+        await Timer(1, unit="ps")
         dut.tb_rst_n.value = 0
         dut.rx_rst_n.value = 0
         dut.tx_rst_n.value = 0
@@ -46,23 +54,34 @@ class Bench:
         dut.ptr_dec.value = 0
         dut.ptr_ndf.value = 0
         dut.stim_len.value = 1
-        if self.rx_clock is None:
-            self.rx_clock = Clock(dut.rx_clk, RX_PERIOD_PS, unit="ps")
-            self.tx_clock = Clock(dut.tx_clk, TX_PERIOD_PS, unit="ps")
-            self.rx_clock.start()
-            self.tx_clock.start()
+        # one clock per signal for the whole simulation; a clock left from an earlier test is stopped first
+        for clock in _CLOCKS.values():
+            clock.stop()
+        _CLOCKS.clear()
+        _CLOCKS["rx"] = self.rx_clock = Clock(dut.rx_clk, RX_PERIOD_PS, unit="ps")
+        _CLOCKS["tx"] = self.tx_clock = Clock(dut.tx_clk, TX_PERIOD_PS, unit="ps")
+        self.rx_clock.start()
+        self.tx_clock.start()
         await self.rx_cycles(4)
         dut.tb_rst_n.value = 1
         dut.tx_rst_n.value = 1
         await self.rx_cycles(4)
+
+    def stop_rx_clock(self):
+        self.rx_clock.stop()
+        del _CLOCKS["rx"]
 
     async def rx_cycles(self, count):
         if count > 1:
             await Timer((count - 1) * RX_PERIOD_PS, unit="ps")
         await RisingEdge(self.dut.rx_clk)
 
+    async def tx_cycles(self, count):
+        for _ in range(count):
+            await RisingEdge(self.dut.tx_clk)
+
     async def load(self, line_bytes):
-        assert len(line_bytes) <= (1 << 19), "stimulus longer than the testbench memory"
+        assert len(line_bytes) <= (1 << 20), "stimulus longer than the testbench memory"
         model.write_hex("stim.hex", line_bytes)
         self.dut.stim_len.value = len(line_bytes)
         self.dut.load.value = 1

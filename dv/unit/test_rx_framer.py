@@ -130,6 +130,41 @@ async def false_word_same_offset(dut):
         dut._log.info(f"{len(positions)} payload words: declared after {frames_taken:.3f} frames")
 
 
+@cocotb.test()
+async def errored_line(dut):
+    """Bit errors in every frame spoil B1, so the lone candidate is declared on its fourth framing word."""
+    n = build_n()
+    cols, frame_len = model.geometry(n)
+    per_frame = 3 if n == 1 else 24
+    source = model.SectionSource(n, seed=81)
+    stream = model.LineStream(n, 6, 999 % frame_len, seed=81)
+    rng = np.random.default_rng(82)
+    for _ in range(7 if n > 1 else 8):
+        scrambled, _ = source.build()
+        received = scrambled.copy()
+        for _ in range(per_frame):
+            pos = int(rng.integers(cols, frame_len))
+            received[pos] ^= np.uint8(1 << int(rng.integers(0, 8)))
+        plain = received.copy()
+        plain[9 * n:] ^= source.scr
+        stream.add(received, plain)
+    line = stream.line_bytes()
+    bench = Bench(dut)
+    await bench.start()
+    await bench.load(line)
+    await bench.play()
+    await bench.rx_cycles(len(line) - frame_len // 2)
+    cap = await bench.dump()
+    declared = first_index(cap.oof, 0)
+    assert declared is not None, "errored line never framed"
+    assert declared <= DECLARE_LIMIT_FRAMES * frame_len + cols, (
+        f"declared after {declared / frame_len:.2f} frames")
+    assert not cap.oof[declared:].any()
+    latency = find_latency(cap, stream, first_index(cap.valid, 1))
+    check_alignment(cap, stream, latency)
+    dut._log.info(f"errored line declared after {declared / frame_len:.3f} frames")
+
+
 def check_index(stream, latency, frame, n):
     """Capture index of the last hunted A2 byte of a frame."""
     col = 3 * n + model.hunt_bytes(n) - 1
@@ -305,4 +340,4 @@ def test_rx_framer_stm1():
 
 def test_rx_framer_stm16():
     run(16, seed=116, testcase=["clean_every_offset", "false_word_adjacent_offset",
-                                "false_word_same_offset"])
+                                "false_word_same_offset", "errored_line"])

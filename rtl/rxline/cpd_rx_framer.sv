@@ -13,6 +13,7 @@ module cpd_rx_framer
 
   localparam int unsigned OFFSETS = 8;
   localparam int unsigned CANDS = 4;
+  localparam int unsigned FALLBACK_SIGHTINGS = 4;
   localparam int unsigned H = HUNT_BYTES;
   localparam int unsigned PHASE_W = $clog2(FRAME_CYCLES);
   localparam int unsigned CHECK_COL = 3 * N + H - 1;
@@ -142,6 +143,7 @@ module cpd_rx_framer
   // free-running frame phase for the hunt
   phase_t phase;
   phase_t phase_b1;
+  phase_t phase_back;
   logic   phase_wrap;
 
   assign phase_wrap = (phase == phase_t'(FRAME_CYCLES - 1));
@@ -160,35 +162,57 @@ module cpd_rx_framer
     end else begin
       phase_b1 = phase_t'(int'(phase) + int'(B1_GAP));
     end
+    if (int'(phase) >= int'(B1_GAP)) begin
+      phase_back = phase_t'(int'(phase) - int'(B1_GAP));
+    end else begin
+      phase_back = phase_t'(int'(phase) + int'(FRAME_CYCLES) - int'(B1_GAP));
+    end
   end
 
   // candidates
-  frm_state_e        state;
-  logic              hunting;
-  logic        [3:0] confirm_need;
-  cand_state_e       cand_state     [OFFSETS] [CANDS];
-  phase_t            cand_due       [OFFSETS] [CANDS];
-  logic        [3:0] cand_good      [OFFSETS] [CANDS];
-  byte_t             cand_parity    [OFFSETS] [CANDS];
-  logic              cand_hit       [OFFSETS] [CANDS];
-  logic              cand_pass      [OFFSETS] [CANDS];
-  logic              seen_hit       [OFFSETS];
-  logic              alloc          [OFFSETS] [CANDS];
-  logic              declare;
-  logic        [2:0] declare_offset;
+  frm_state_e                      state;
+  logic                            hunting;
+  logic        [              3:0] confirm_need;
+  cand_state_e                     cand_state     [OFFSETS] [CANDS];
+  phase_t                          cand_due       [OFFSETS] [CANDS];
+  logic        [              3:0] cand_good      [OFFSETS] [CANDS];
+  byte_t                           cand_snap      [OFFSETS] [CANDS];
+  byte_t                           cand_parity    [OFFSETS] [CANDS];
+  logic                            cand_hit       [OFFSETS] [CANDS];
+  logic                            cand_b1_good   [OFFSETS] [CANDS];
+  logic                            cand_pass      [OFFSETS] [CANDS];
+  logic                            seen_hit       [OFFSETS];
+  logic                            alloc          [OFFSETS] [CANDS];
+  logic                            declare;
+  logic        [              2:0] declare_offset;
+  logic        [OFFSETS*CANDS-1:0] active;
+  logic                            rivals;
 
   assign hunting = (state != FRM_IF);
   assign confirm_need = (cfg_i.if_good < 4'd2) ? 4'd2 : cfg_i.if_good;
 
+  // A candidate with a B1 mismatch is declared anyway once it has recurred FALLBACK_SIGHTINGS times
+  // with no rival, so that a line with bit errors still frames.
   always_comb begin
     for (int k = 0; k < int'(OFFSETS); k++) begin
       seen_hit[k] = 1'b0;
       for (int c = 0; c < int'(CANDS); c++) begin
+        active[k*CANDS+c] = (cand_state[k][c] != CAND_FREE);
         cand_hit[k][c] = (cand_state[k][c] != CAND_FREE) && (cand_due[k][c] == phase);
+        cand_b1_good[k][c] = ((byte_c[k] ^ SCR_B1_MASK) == cand_parity[k][c]);
         cand_pass[k][c] = cand_hit[k][c] && (cand_state[k][c] == CAND_B1) &&
-            ((byte_c[k] ^ SCR_B1_MASK) == cand_parity[k][c]);
+            (cand_b1_good[k][c] || (!rivals && (cand_good[k][c] >= 4'(FALLBACK_SIGHTINGS))));
         if (cand_hit[k][c] && (cand_state[k][c] == CAND_SEEN)) seen_hit[k] = 1'b1;
       end
+    end
+  end
+
+  // registered, so a rival is seen one cycle late
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rivals <= 1'b0;
+    end else begin
+      rivals <= (active & (active - 1'b1)) != '0;
     end
   end
 
@@ -224,6 +248,7 @@ module cpd_rx_framer
           cand_state[k][c] <= CAND_FREE;
           cand_due[k][c] <= '0;
           cand_good[k][c] <= '0;
+          cand_snap[k][c] <= '0;
           cand_parity[k][c] <= '0;
         end
       end
@@ -236,23 +261,26 @@ module cpd_rx_framer
         for (int c = 0; c < int'(CANDS); c++) begin
           if (alloc[k][c]) begin
             cand_state[k][c] <= CAND_SEEN;
-            cand_due[k][c] <= phase;
-            cand_good[k][c] <= 4'd1;
-            cand_parity[k][c] <= parity_c[k];
+            cand_due[k][c]   <= phase;
+            cand_good[k][c]  <= 4'd1;
+            cand_snap[k][c]  <= parity_c[k];
           end else if (cand_hit[k][c] && (cand_state[k][c] == CAND_SEEN)) begin
             if (!match_c[k]) begin
               cand_state[k][c] <= CAND_FREE;
-            end else if (cand_good[k][c] + 4'd1 >= confirm_need) begin
-              // the parity now spans exactly one frame of this candidate
-              cand_state[k][c] <= CAND_B1;
-              cand_due[k][c] <= phase_b1;
-              cand_parity[k][c] <= cand_parity[k][c] ^ parity_c[k];
             end else begin
-              cand_good[k][c]   <= cand_good[k][c] + 4'd1;
-              cand_parity[k][c] <= parity_c[k];
+              // the parity spans exactly one frame of this candidate
+              cand_good[k][c]   <= (cand_good[k][c] == 4'hF) ? 4'hF : cand_good[k][c] + 4'd1;
+              cand_snap[k][c]   <= parity_c[k];
+              cand_parity[k][c] <= cand_snap[k][c] ^ parity_c[k];
+              if (cand_good[k][c] + 4'd1 >= confirm_need) begin
+                cand_state[k][c] <= CAND_B1;
+                cand_due[k][c]   <= phase_b1;
+              end
             end
           end else if (cand_hit[k][c]) begin
-            cand_state[k][c] <= CAND_FREE;
+            // a B1 mismatch keeps the candidate, which waits for its next framing word
+            cand_state[k][c] <= CAND_SEEN;
+            cand_due[k][c]   <= phase_back;
           end
         end
       end

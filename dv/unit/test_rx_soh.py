@@ -1,0 +1,451 @@
+"""Receive section overhead: parity counts, K1/K2 and S1 filters, MS-AIS and MS-RDI, J0, DCC and resets."""
+
+import sys
+from pathlib import Path
+
+import numpy as np
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE))
+sys.path.insert(0, str(HERE.parent))
+
+import cocotb  # noqa: E402
+from cocotb.triggers import RisingEdge  # noqa: E402
+
+import rxline_model as model  # noqa: E402
+from rxline_bench import Bench, build_n, check_alignment, find_latency  # noqa: E402
+
+
+class Line:
+    """Frames as sent and as received after bit errors, with per-frame overhead settings."""
+
+    def __init__(self, n, frames, seed, start_byte=333, offset_bits=5, settings=None, errors=None):
+        self.n = n
+        self.source = model.SectionSource(n, seed=seed)
+        self.stream = model.LineStream(n, offset_bits, start_byte, seed=seed)
+        self.cols, self.frame_len = model.geometry(n)
+        self.k1 = []
+        self.k2 = []
+        self.s1 = []
+        self.m1 = []
+        self.j0 = []
+        rng = np.random.default_rng(seed + 7)
+        mask = self.source.scr
+        for c in range(frames):
+            if settings:
+                settings(self.source, c)
+            scrambled, _ = self.source.build()
+            received = scrambled.copy()
+            for _ in range((errors or {}).get(c, 0)):
+                # anywhere except the unscrambled first row, so framing and J0 are untouched
+                pos = int(rng.integers(self.cols, self.frame_len))
+                received[pos] ^= np.uint8(1 << int(rng.integers(0, 8)))
+            plain = received.copy()
+            plain[9 * n:] ^= mask
+            self.stream.add(received, plain)
+            self.k1.append(int(plain[4 * self.cols + 3 * n]))
+            self.k2.append(int(plain[4 * self.cols + 6 * n]))
+            self.s1.append(int(plain[8 * self.cols]) & 0xF)
+            self.m1.append(int(plain[8 * self.cols + model.col_m1(n)]))
+            self.j0.append(int(plain[6 * n]))
+
+    def b1_errors(self, c):
+        bip = int(np.bitwise_xor.reduce(self.stream.scrambled[c - 1]))
+        return model.popcount(bip ^ int(self.stream.plain[c][self.cols]))
+
+    def b2_errors(self, c):
+        n = self.n
+        prev = self.stream.plain[c - 1].copy()
+        for row in range(3):
+            prev[row * self.cols:row * self.cols + 9 * n] = 0
+        lanes = np.bitwise_xor.reduce(prev.reshape(-1, 3 * n), axis=0)
+        got = self.stream.plain[c][4 * self.cols:4 * self.cols + 3 * n]
+        return sum(model.popcount(int(a) ^ int(b)) for a, b in zip(lanes, got))
+
+
+def filter_run(values, repeats, first):
+    """Accepted value and change flag after each frame: a new value is taken after `repeats` equal frames in a row."""
+    accepted, last, count = first, None, 0
+    out = []
+    for v in values:
+        changed = False
+        if v == last:
+            count = min(count + 1, repeats)
+        else:
+            last, count = v, 1
+        if count >= repeats and accepted != last:
+            accepted, changed = last, True
+        out.append((accepted, changed))
+    return out
+
+
+def trace_run(j0_bytes):
+    """Trace frame acceptance: marker and 15 characters, good CRC-7, three identical frames in a row."""
+    collecting, frame, last, count, accepted = False, [], None, 0, None
+    out = []
+    for b in j0_bytes:
+        changed = False
+        if b & 0x80:
+            collecting, frame = True, [b]
+        elif collecting:
+            frame.append(b)
+            if len(frame) == 16:
+                collecting = False
+                good = model.crc7(frame) == (frame[0] & 0x7F)
+                if not good:
+                    count = 0
+                elif frame == last and count > 0:
+                    count = min(count + 1, 3)
+                else:
+                    last, count = list(frame), 1
+                if good and count >= 3 and accepted != last:
+                    accepted, changed = list(last), True
+        out.append((accepted, changed))
+    return out
+
+
+def frame_starts(cap, line, latency):
+    """Capture index and frame number of every frame start the framer passed on."""
+    idx = np.nonzero((cap.valid == 1) & (cap.fs == 1))[0]
+    frames = (idx - latency + line.stream.start_byte) // line.frame_len
+    return list(zip(idx.tolist(), frames.tolist()))
+
+
+async def play_line(bench, line, **cfg):
+    data = line.stream.line_bytes()
+    await bench.start(**cfg)
+    await bench.load(data)
+    await bench.play()
+    await bench.rx_cycles(len(data) - line.frame_len // 2)
+    return data
+
+
+def reports(bench, n):
+    words = model.read_hex("rpt.hex") if bench.counts()["rpt"] else []
+    return [model.report_fields(n, w) for w in words]
+
+
+def prepare(cap, line):
+    first = int(np.nonzero(cap.valid)[0][0])
+    latency = find_latency(cap, line.stream, first)
+    check_alignment(cap, line.stream, latency)
+    starts = frame_starts(cap, line, latency)
+    first_frame = (first - latency + line.stream.start_byte) // line.frame_len
+    return latency, starts, first_frame
+
+
+@cocotb.test()
+async def parity_counts(dut):
+    """B1, B2 and M1 per frame against an independent calculation, and the B2 window defects."""
+    n = build_n()
+    frames = 30 if n == 1 else 12
+    errors = {c: (c * 5) % 7 for c in range(frames)}
+    errors.update({12: 0, 13: 0, 14: 90, 15: 90, 16: 90, 17: 0, 18: 0, 19: 0})
+    if n > 1:
+        errors = {c: 15 + (c * 13) % 40 for c in range(frames)}
+
+    def settings(source, c):
+        source.m1 = (c * 37 + 5) & 0xFF
+
+    line = Line(n, frames, seed=5, errors=errors, settings=settings)
+    bench = Bench(dut)
+    window, exc_thr, deg_thr = 2, 20, 8
+    await play_line(bench, line, b2_window=window, b2_exc_thr=exc_thr, b2_deg_thr=deg_thr)
+    cap = await bench.dump()
+    latency, starts, first_frame = prepare(cap, line)
+    rpts = reports(bench, n)
+    assert len(rpts) >= len(starts) - 1
+    checked_b1 = checked_b2 = 0
+    window_sum, window_frames = 0, 0
+    exc = deg = False
+    for j, (index, frame) in enumerate(starts[:len(rpts)]):
+        covered = frame - 1
+        r = rpts[j]
+        complete = covered - 1 >= first_frame + 1
+        exp_b1 = line.b1_errors(covered) if complete else 0
+        exp_b2 = line.b2_errors(covered) if complete else 0
+        assert r["b1_err"] == exp_b1, f"report {j}: B1 {r['b1_err']} expected {exp_b1}"
+        assert r["b2_err"] == exp_b2, f"report {j}: B2 {r['b2_err']} expected {exp_b2}"
+        checked_b1 += exp_b1
+        checked_b2 += exp_b2
+        exp_m1 = model.m1_decode(n, line.m1[covered]) if covered >= first_frame else 0
+        assert r["m1_rei"] == exp_m1, f"report {j}: M1 {r['m1_rei']} expected {exp_m1}"
+        # window decision at this frame end
+        window_sum += exp_b2
+        window_frames += 1
+        if window_frames >= window:
+            exc, deg = window_sum >= exc_thr, window_sum >= deg_thr
+            window_sum, window_frames = 0, 0
+        probe = index + 20
+        if probe < len(cap):
+            assert cap.b2_exc[probe] == exc, f"frame {frame}: B2 excessive {cap.b2_exc[probe]}"
+            assert cap.b2_deg[probe] == deg, f"frame {frame}: B2 degraded {cap.b2_deg[probe]}"
+    assert checked_b1 > 10 and checked_b2 > 20, "too few errors reached the check"
+    if n == 1:
+        assert cap.b2_exc.any(), "B2 excessive never raised"
+        assert cap.b2_deg.any(), "B2 degraded never raised"
+        assert not cap.b2_exc[-10:].any(), "B2 excessive still raised at the end"
+    dut._log.info(f"{len(rpts)} reports, {checked_b1} B1 and {checked_b2} B2 errors matched")
+
+
+@cocotb.test()
+async def k_and_s_filters(dut):
+    """K1/K2 after three equal frames, S1 after eight, MS-AIS and MS-RDI after three."""
+    n = build_n()
+    rng = np.random.default_rng(3)
+    aps = ([0x11] * 6 + [0x22] * 2 + [0x11] * 2 + [0x33] * 3 + [0x44] * 4 + [0x55, 0x44] * 3
+           + [0x66] * 10)
+    codes = ([0] * 5 + [7] * 2 + [0] + [7] * 4 + [0, 0] + [6] * 3 + [7] * 3 + [6] * 2 + [5] * 4
+             + [6] * 5 + [0] * 6)
+    frames = max(len(aps), len(codes)) + 20
+    s1 = [0xA] * 9 + [0x3] * 7 + [0xA] + [0x3] * 8 + [0x5] * 12
+    s1 += [int(x) for x in rng.integers(0, 16, frames)]
+
+    def settings(source, c):
+        a = aps[c] if c < len(aps) else aps[-1]
+        code = codes[c] if c < len(codes) else 0
+        source.k1 = a
+        source.k2 = ((a ^ 0x5A) & 0xF8) | code
+        source.s1 = 0xF0 | s1[c]
+
+    line = Line(n, frames, seed=9, settings=settings)
+    bench = Bench(dut)
+    await play_line(bench, line)
+    cap = await bench.dump()
+    latency, starts, first_frame = prepare(cap, line)
+    rpts = reports(bench, n)
+
+    seen = list(range(first_frame, frames))
+    aps_values = [(line.k1[c] << 5) | (line.k2[c] >> 3) for c in seen]
+    aps_model = dict(zip(seen, filter_run(aps_values, 3, 0)))
+    code_model = dict(zip(seen, filter_run([line.k2[c] & 7 for c in seen], 3, 0)))
+    s1_model = dict(zip(seen, filter_run([line.s1[c] for c in seen], 8, 0)))
+    changes = 0
+    for j, (index, frame) in enumerate(starts[:len(rpts)]):
+        covered = frame - 1
+        r = rpts[j]
+        acc, changed = aps_model[covered]
+        assert (r["k1"] << 5 | r["k2"] >> 3) == acc, f"report {j}: K1/K2 {r['k1']:02x}{r['k2']:02x}"
+        assert r["k_change"] == changed, f"report {j}: k_change {r['k_change']}"
+        code, _ = code_model[covered]
+        assert r["k2"] & 7 == code
+        s_acc, s_changed = s1_model[covered]
+        assert r["s1"] == s_acc and r["s1_change"] == s_changed, f"report {j}: S1 {r['s1']}"
+        changes += changed + s_changed
+        # defect levels two rows after K2 of the frame that starts here
+        probe = index + 6 * line.cols
+        if probe < len(cap) and frame in code_model:
+            code_now, _ = code_model[frame]
+            assert cap.ms_ais[probe] == (code_now == 7), f"frame {frame}: MS-AIS {cap.ms_ais[probe]}"
+            assert cap.ms_rdi[probe] == (code_now == 6), f"frame {frame}: MS-RDI {cap.ms_rdi[probe]}"
+    assert changes >= 6 and cap.ms_ais.any() and cap.ms_rdi.any()
+    dut._log.info(f"{len(rpts)} reports checked, {changes} accepted changes")
+
+
+@cocotb.test()
+async def j0_trace(dut):
+    """J0 frames with CRC-7 are accepted after three repeats, TIM against the expected trace, bad CRC ignored."""
+    n = build_n()
+    first = model.trace_frame("WEST-ADM-01")
+    second = model.trace_frame("EAST-ADM-02")
+    corrupt = list(second)
+    corrupt[5] ^= 0x01
+    third = model.trace_frame("SPARE")
+    corrupt_third = list(third)
+    corrupt_third[0] ^= 0x01
+    plan = [first] * 4 + [second] * 4 + [corrupt_third] * 3 + [third] + [corrupt] + [third] * 3
+    frames = 16 * len(plan) + 8
+
+    def settings(source, c):
+        source.trace = plan[min(c // 16, len(plan) - 1)]
+
+    line = Line(n, frames, seed=13, settings=settings)
+    expected = sum(b << (8 * i) for i, b in enumerate(first))
+    bench = Bench(dut)
+    await play_line(bench, line, j0_tim_en=1, j0_exp=expected)
+    cap = await bench.dump()
+    latency, starts, first_frame = prepare(cap, line)
+    rpts = reports(bench, n)
+    seen = list(range(first_frame + 1, frames))
+    model_out = dict(zip(seen, trace_run([line.j0[c] for c in seen])))
+    changes = 0
+    for j, (index, frame) in enumerate(starts[:len(rpts)]):
+        covered = frame - 1
+        accepted, changed = model_out.get(covered, (None, False))
+        assert rpts[j]["j0_change"] == changed, f"report {j} frame {covered}: j0_change"
+        changes += changed
+        probe = index - 10
+        if covered in model_out and probe > 0:
+            tim = accepted is not None and accepted[1:] != first[1:]
+            assert cap.j0_tim[probe] == tim, f"frame {covered}: TIM {cap.j0_tim[probe]}"
+    # first, then second, then third; the corrupted frames never count
+    assert changes == 3, f"{changes} trace changes"
+    assert cap.j0_tim.any()
+
+
+async def pulse(dut, signal):
+    getattr(dut, signal).value = 1
+    await RisingEdge(dut.rx_clk)
+    getattr(dut, signal).value = 0
+
+
+def dcc_expected(line, first_frame, last_frame):
+    cols = [0, 3 * line.n, 6 * line.n]
+    dccr, dccm = [], []
+    for c in range(first_frame, last_frame + 1):
+        p = line.stream.plain[c]
+        dccr += [int(p[2 * line.cols + k]) for k in cols]
+        dccm += [int(p[r * line.cols + k]) for r in (5, 6, 7) for k in cols]
+    return dccr, dccm
+
+
+def dcc_pushed(cap, line, end):
+    """DCC bytes handed to the FIFOs: aligned bytes at the D positions outside LOF, up to capture index end."""
+    cols = np.isin(cap.col[:end], [0, 3 * line.n, 6 * line.n])
+    live = (cap.valid[:end] == 1) & (cap.lof[:end] == 0) & cols
+    rows = cap.row[:end]
+    return int(np.sum(live & (rows == 2))), int(np.sum(live & (rows >= 5) & (rows <= 7)))
+
+
+@cocotb.test()
+async def dcc_with_backpressure(dut):
+    """DCC bytes arrive in order under random ready, and pointer events land in their frame's report."""
+    n = build_n()
+    frames = 24
+    line = Line(n, frames, seed=17)
+    bench = Bench(dut)
+    data = line.stream.line_bytes()
+    await bench.start(ready_mode=1)
+    await bench.load(data)
+    await bench.play()
+    marks = {"ptr_inc": 5 * line.frame_len + 1000, "ptr_dec": 7 * line.frame_len + 200,
+             "ptr_ndf": 7 * line.frame_len + 900}
+    now = 0
+    for name, at in sorted(marks.items(), key=lambda x: x[1]):
+        await bench.rx_cycles(at - now)
+        await pulse(dut, name)
+        now = at + 1
+    await bench.rx_cycles(len(data) - line.frame_len - now)
+    bench.stop_rx_clock()
+    await bench.tx_cycles(400)
+    cap = await bench.dump()
+    latency, starts, first_frame = prepare(cap, line)
+    counts = bench.counts()
+    pushed_r, pushed_m = dcc_pushed(cap, line, counts["cap"] - 1)
+    exp_r, exp_m = dcc_expected(line, first_frame, frames - 1)
+    got_r = model.read_hex("dccr.hex")
+    got_m = model.read_hex("dccm.hex")
+    assert counts["dccr_ovf"] == 0 and counts["dccm_ovf"] == 0
+    assert got_r == exp_r[:pushed_r], "DCCR bytes differ"
+    assert got_m == exp_m[:pushed_m], "DCCM bytes differ"
+    rpts = reports(bench, n)
+    for name, at in marks.items():
+        hits = [j for j, r in enumerate(rpts) if r[name]]
+        expect = [j for j, (index, _) in enumerate(starts) if index <= at][-1] + 1
+        assert hits == [expect], f"{name} in reports {hits}, expected {expect}"
+    dut._log.info(f"{len(got_r)} DCCR and {len(got_m)} DCCM bytes in order")
+
+
+@cocotb.test()
+async def dcc_overflow(dut):
+    """With ready held low the FIFOs fill, further bytes are dropped and counted, and the kept ones drain in order."""
+    n = build_n()
+    frames = 26
+    line = Line(n, frames, seed=19)
+    bench = Bench(dut)
+    data = line.stream.line_bytes()
+    await bench.start(ready_mode=2)
+    await bench.load(data)
+    await bench.play()
+    await bench.rx_cycles(len(data) - line.frame_len)
+    bench.stop_rx_clock()
+    await bench.tx_cycles(20)
+    dut.ready_mode.value = 0
+    await bench.tx_cycles(400)
+    cap = await bench.dump()
+    latency, starts, first_frame = prepare(cap, line)
+    counts = bench.counts()
+    pushed_r, pushed_m = dcc_pushed(cap, line, counts["cap"] - 1)
+    exp_r, exp_m = dcc_expected(line, first_frame, frames - 1)
+    assert pushed_r > 32 and pushed_m > 64
+    assert counts["dccr"] == 32 and counts["dccm"] == 64
+    assert counts["dccr_ovf"] == pushed_r - 32, f"DCCR drops {counts['dccr_ovf']} of {pushed_r - 32}"
+    assert counts["dccm_ovf"] == pushed_m - 64, f"DCCM drops {counts['dccm_ovf']} of {pushed_m - 64}"
+    assert model.read_hex("dccr.hex") == exp_r[:32]
+    assert model.read_hex("dccm.hex") == exp_m[:64]
+
+
+@cocotb.test()
+async def reset_each_domain(dut):
+    """A reset on either side empties the DCC and report FIFOs, and later bytes arrive in order."""
+    n = build_n()
+    frames = 40
+    line = Line(n, frames, seed=23)
+    bench = Bench(dut)
+    data = line.stream.line_bytes()
+    soh = dut.u_soh
+    await bench.start(ready_mode=2)
+    await bench.load(data)
+    await bench.play()
+    await bench.rx_cycles(6 * line.frame_len)
+    assert soh.dccr_valid_o.value == 1, "no DCC byte held before the reset"
+    held_before = 3 * 6
+
+    # receive reset alone with bytes waiting
+    dut.rx_rst_n.value = 0
+    await bench.rx_cycles(4)
+    assert soh.dccr_valid_o.value == 0 and soh.dccm_valid_o.value == 0
+    await bench.rx_cycles(30)
+    dut.rx_rst_n.value = 1
+    await RisingEdge(dut.tx_clk)
+    await RisingEdge(dut.tx_clk)
+    assert soh.dccr_valid_o.value == 0, "byte from before the reset"
+    dut.ready_mode.value = 0
+    await bench.rx_cycles(8 * line.frame_len)
+    after_rx = bench.counts()["dccr"]
+
+    # transmit reset alone
+    dut.ready_mode.value = 2
+    await bench.rx_cycles(4 * line.frame_len)
+    assert soh.dccr_valid_o.value == 1
+    dut.tx_rst_n.value = 0
+    await bench.tx_cycles(4)
+    assert soh.dccr_valid_o.value == 0 and soh.rpt_valid_o.value == 0
+    await bench.tx_cycles(30)
+    dut.tx_rst_n.value = 1
+    await RisingEdge(dut.tx_clk)
+    await RisingEdge(dut.tx_clk)
+    assert soh.dccr_valid_o.value == 0, "byte from before the reset"
+    dut.ready_mode.value = 0
+    await bench.rx_cycles(6 * line.frame_len)
+    bench.stop_rx_clock()
+    await bench.tx_cycles(400)
+    await bench.dump()
+    assert int(dut.dcc_valid_in_reset.value) == 0, "a byte was offered during a reset"
+
+    # the D1-D3 bytes count up by one per byte, so every gap in the delivered run marks a flush
+    got = model.read_hex("dccr.hex")
+    assert len(got) > after_rx > 10
+    steps = [(b - a) & 0xFF for a, b in zip(got, got[1:])]
+    gaps = [i for i, s in enumerate(steps) if s != 1]
+    assert len(gaps) == 1 and gaps[0] == after_rx - 1, f"breaks in the DCCR run at {gaps}"
+    assert got[0] >= held_before, "a byte held before the receive reset came out after it"
+
+
+def run(n, seed, testcase=None):
+    import cpd_sim
+
+    name = f"rxline_soh_n{n}"
+    test_dir = cpd_sim.REPO / "build" / "rxline" / name
+    test_dir.mkdir(parents=True, exist_ok=True)
+    cpd_sim.run("cpd_rxline_tb", cpd_sim.rtl_files("rxline") + [HERE / "cpd_rxline_tb.sv"],
+                "test_rx_soh", name, n=n, seed=seed, testcase=testcase, test_dir=test_dir,
+                extra_env={"PYTHONPATH": f"{HERE}:{HERE.parent}"})
+
+
+def test_rx_soh_stm1():
+    run(1, seed=201)
+
+
+def test_rx_soh_stm16():
+    run(16, seed=216, testcase=["parity_counts"])

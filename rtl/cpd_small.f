@@ -1,0 +1,44 @@
++define+CPD_N=1
+rtl/cpd_pkg.sv
+rtl/common/cpd_async_fifo.sv
+rtl/common/cpd_gray_sync.sv
+rtl/common/cpd_pipe.sv
+rtl/common/cpd_ram_1r1w.sv
+rtl/common/cpd_ram_1r1w_2clk.sv
+rtl/common/cpd_ram_1rw.sv
+rtl/common/cpd_rst_sync.sv
+rtl/common/cpd_sync_bits.sv
+rtl/rxline/cpd_clk_activity.sv
+rtl/rxline/cpd_rx_framer.sv
+rtl/rxline/cpd_rx_j0.sv
+rtl/rxline/cpd_rx_soh.sv
+rtl/hopp/cpd_hopp.sv
+rtl/hopp/cpd_hopp_pos.sv
+rtl/hopp/cpd_hopp_rx.sv
+rtl/hopp/cpd_hopp_tx.sv
+rtl/hopath/cpd_ho_pohgen.sv
+rtl/hopath/cpd_ho_pohmon.sv
+rtl/hopath/cpd_ho_trace_tbl.sv
+rtl/hopath/cpd_msp_sel.sv
+rtl/hopath/cpd_vc4_xc.sv
+rtl/mapper/cpd_mapper.sv
+rtl/mapper/cpd_mapper_builder.sv
+rtl/mapper/cpd_mapper_ingress.sv
+rtl/mapper/cpd_mapper_tables.sv
+rtl/lorx/cpd_lo_mon.sv
+rtl/lorx/cpd_lo_ptr.sv
+rtl/lorx/cpd_lo_rx.sv
+rtl/vc12xc/cpd_sncp_sel.sv
+rtl/vc12xc/cpd_vc12_xc.sv
+rtl/desync/cpd_desync.sv
+rtl/desync/cpd_desync_destuff.sv
+rtl/desync/cpd_desync_egress.sv
+rtl/txsoh/cpd_tx_soh.sv
+rtl/txsoh/cpd_tx_timing.sv
+rtl/host/cpd_cfg_cdc.sv
+rtl/host/cpd_host.sv
+rtl/host/cpd_host_alarm.sv
+rtl/host/cpd_host_cfg.sv
+rtl/host/cpd_host_counters.sv
+rtl/host/cpd_host_dcc_fifo.sv
+rtl/cpd_top.sv

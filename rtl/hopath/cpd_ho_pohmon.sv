@@ -70,6 +70,7 @@ module cpd_ho_pohmon
   logic                       lom           [N];
   logic         [       15:0] h4_errors     [N];
   logic                       squelch       [N];
+  cpd_ho_sts_t  [      N-1:0] sts_next;
 
   // stage 0
   slot_t                      in_slot;
@@ -411,25 +412,29 @@ module cpd_ho_pohmon
   end
 
   // status per slot, a concatenated member shows its head
+  always_comb begin
+    for (int s = 0; s < int'(N); s++) begin
+      slot_t h;
+      h = head[s];
+      sts_next[s] = '0;
+      sts_next[s].ais = au_ais[s];
+      sts_next[s].concat = concat[s];
+      if (!au_ais[s]) begin
+        sts_next[s].tim = tim[h] && cfg_i.tim_en;
+        sts_next[s].uneq = c2_valid[h] && (c2_acc[h] == C2_UNEQ);
+        sts_next[s].plm = c2_valid[h] && (c2_acc[h] != C2_UNEQ) && (c2_acc[h] != C2_EQUIPPED) &&
+            (cfg_i.c2_exp != C2_EQUIPPED) && (c2_acc[h] != cfg_i.c2_exp);
+        sts_next[s].rdi = rdi[h];
+        sts_next[s].lom = lom[h];
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sts_o <= '0;
     end else begin
-      for (int s = 0; s < int'(N); s++) begin
-        slot_t h;
-        h = head[s];
-        sts_o[s]        <= '0;
-        sts_o[s].ais    <= au_ais[s];
-        sts_o[s].concat <= concat[s];
-        if (!au_ais[s]) begin
-          sts_o[s].tim <= tim[h] && cfg_i.tim_en;
-          sts_o[s].uneq <= c2_valid[h] && (c2_acc[h] == C2_UNEQ);
-          sts_o[s].plm  <= c2_valid[h] && (c2_acc[h] != C2_UNEQ) && (c2_acc[h] != C2_EQUIPPED) &&
-              (cfg_i.c2_exp != C2_EQUIPPED) && (c2_acc[h] != cfg_i.c2_exp);
-          sts_o[s].rdi <= rdi[h];
-          sts_o[s].lom <= lom[h];
-        end
-      end
+      sts_o <= sts_next;
     end
   end
 
@@ -540,7 +545,8 @@ module cpd_ho_pohmon
     end
   end
 
-  assign local_go = exp_req_i.valid && (req_bad || req_cap || req_sts) && !local_done && !local_gap;
+  assign local_go = exp_req_i.valid && (req_bad || (req_cap && !cap_clearing) || req_sts) &&
+      !local_done && !local_gap;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -60,8 +60,9 @@ module cpd_ho_trace_tbl #(
 
   // port arbitration: reader, then copy engine, then host
   assign copy_port = !rd_en_i && (copy_state inside {COPY_CLEAR, COPY_READ, COPY_WRITE});
+  // the table is cleared after reset, so the host waits for that too
   assign host_go   = host_valid_i && !rd_en_i && !copy_port && !host_done && !host_gap &&
-      !(host_write_i && busy_o);
+      (copy_state != COPY_CLEAR) && !(host_write_i && busy_o);
 
   always_comb begin
     ram_en    = 1'b0;

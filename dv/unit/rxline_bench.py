@@ -71,6 +71,10 @@ class Bench:
         self.rx_clock.stop()
         del _CLOCKS["rx"]
 
+    def start_rx_clock(self):
+        _CLOCKS["rx"] = self.rx_clock = Clock(self.dut.rx_clk, RX_PERIOD_PS, unit="ps")
+        self.rx_clock.start()
+
     async def rx_cycles(self, count):
         if count > 1:
             await Timer((count - 1) * RX_PERIOD_PS, unit="ps")

@@ -432,6 +432,51 @@ async def reset_each_domain(dut):
     assert got[0] >= held_before, "a byte held before the receive reset came out after it"
 
 
+async def watch_dead(dut, cycles, level):
+    """Transmit cycles until dead_o reaches level, or None."""
+    for i in range(cycles):
+        await RisingEdge(dut.tx_clk)
+        if int(dut.dead.value) == level:
+            return i + 1
+    return None
+
+
+@cocotb.test()
+async def clock_activity(dut):
+    """A stopped receive clock is seen as dead within 64 transmit cycles and clears when the clock returns."""
+    bench = Bench(dut)
+    await bench.start()
+    await bench.play()
+    assert await watch_dead(dut, 3000, 1) is None, "dead with the receive clock running"
+
+    for _ in range(3):
+        bench.stop_rx_clock()
+        taken = await watch_dead(dut, 200, 1)
+        assert taken is not None and 62 <= taken <= 70, f"dead after {taken} cycles"
+        await bench.tx_cycles(500)
+        assert int(dut.dead.value) == 1
+        bench.start_rx_clock()
+        back = await watch_dead(dut, 200, 0)
+        assert back is not None and back <= 24, f"alive after {back} cycles"
+        assert await watch_dead(dut, 1000, 1) is None
+
+    # a receive domain held in reset stops the divider as well
+    dut.rx_rst_n.value = 0
+    assert await watch_dead(dut, 200, 1) is not None
+    dut.rx_rst_n.value = 1
+    assert await watch_dead(dut, 200, 0) is not None
+
+    # a transmit reset clears the flag, and it stays clear with the clock running
+    bench.stop_rx_clock()
+    assert await watch_dead(dut, 200, 1) is not None
+    bench.start_rx_clock()
+    dut.tx_rst_n.value = 0
+    await bench.tx_cycles(3)
+    assert int(dut.dead.value) == 0
+    dut.tx_rst_n.value = 1
+    assert await watch_dead(dut, 1000, 1) is None
+
+
 def run(n, seed, testcase=None):
     import cpd_sim
 

@@ -1,37 +1,37 @@
 module cpd_hopp_tb
   import cpd_pkg::*;
 (
-  input  logic                  tb_rst_n,
-  input  logic                  rx_clk,
-  input  logic                  rx_rst_n,
-  input  logic                  tx_clk,
-  input  logic                  tx_rst_n,
-  input  logic                  rx_valid_i,
-  input  logic                  rx_fail_i,
-  input  logic                  line_fail_i,
-  output logic [31:0]           rx_frames_o,
-  output logic [31:0]           tx_frames_o,
-  output logic [N-1:0][15:0]    inc_count_o,
-  output logic [N-1:0][15:0]    dec_count_o,
-  output logic [N-1:0][15:0]    ndf_count_o,
-  output logic [N-1:0][15:0]    slip_count_o
+    input  logic               tb_rst_n,
+    input  logic               rx_clk,
+    input  logic               rx_rst_n,
+    input  logic               tx_clk,
+    input  logic               tx_rst_n,
+    input  logic               rx_valid_i,
+    input  logic               rx_fail_i,
+    input  logic               line_fail_i,
+    output logic [ 31:0]       rx_frames_o,
+    output logic [ 31:0]       tx_frames_o,
+    output logic [N-1:0][15:0] inc_count_o,
+    output logic [N-1:0][15:0] dec_count_o,
+    output logic [N-1:0][15:0] ndf_count_o,
+    output logic [N-1:0][15:0] slip_count_o
 );
 
   localparam int unsigned GROUPS = ROWS * STM1_COLS;
   localparam int unsigned SHIFT = $clog2(N);
   localparam int unsigned BEAT_W = 32;
 
-  logic [8*N-1:0]      rx_mem [2*GROUPS];
-  logic [BEAT_W*N-1:0] tx_cap [2*GROUPS];
+  logic         [     8*N-1:0] rx_mem   [2*GROUPS];
+  logic         [BEAT_W*N-1:0] tx_cap   [2*GROUPS];
 
   // receive line player, one column group per N cycles from the current bank
-  row_t         rx_row;
-  col_t         rx_col;
-  int unsigned  rx_group;
-  cpd_rx_beat_t rx_beat;
-  logic [N-1:0] rx_inc;
-  logic [N-1:0] rx_dec;
-  logic [N-1:0] rx_ndf;
+  row_t                        rx_row;
+  col_t                        rx_col;
+  int unsigned                 rx_group;
+  cpd_rx_beat_t                rx_beat;
+  logic         [       N-1:0] rx_inc;
+  logic         [       N-1:0] rx_dec;
+  logic         [       N-1:0] rx_ndf;
 
   assign rx_group = int'(rx_row) * STM1_COLS + (int'(rx_col) >> SHIFT);
 
@@ -42,7 +42,7 @@ module cpd_hopp_tb
     rx_beat.pos.row = rx_row;
     rx_beat.pos.col = rx_col;
     rx_beat.pos.slot = slot_t'(int'(rx_col) & (N - 1));
-    rx_beat.data = rx_mem[int'(rx_frames_o[0]) * GROUPS + rx_group][8*(int'(rx_col)&(N-1))+:8];
+    rx_beat.data = rx_mem[int'(rx_frames_o[0])*GROUPS+rx_group][8*(int'(rx_col)&(N-1))+:8];
     rx_beat.scr = rx_beat.data;
   end
 
@@ -108,25 +108,25 @@ module cpd_hopp_tb
   logic [N-1:0] slip;
 
   cpd_hopp u_hopp (
-    .rx_clk      (rx_clk),
-    .rx_rst_n    (rx_rst_n),
-    .rx_beat_i   (rx_beat),
-    .rx_fail_i   (rx_fail_i),
-    .rx_ptr_inc_o(rx_inc),
-    .rx_ptr_dec_o(rx_dec),
-    .rx_ptr_ndf_o(rx_ndf),
-    .tx_clk      (tx_clk),
-    .tx_rst_n    (tx_rst_n),
-    .tm_i        (tm),
-    .line_fail_i (line_fail_i),
-    .beat_o      (beat),
-    .slip_o      (slip)
+      .rx_clk      (rx_clk),
+      .rx_rst_n    (rx_rst_n),
+      .rx_beat_i   (rx_beat),
+      .rx_fail_i   (rx_fail_i),
+      .rx_ptr_inc_o(rx_inc),
+      .rx_ptr_dec_o(rx_dec),
+      .rx_ptr_ndf_o(rx_ndf),
+      .tx_clk      (tx_clk),
+      .tx_rst_n    (tx_rst_n),
+      .tm_i        (tm),
+      .line_fail_i (line_fail_i),
+      .beat_o      (beat),
+      .slip_o      (slip)
   );
 
   // output capture, one bank per output frame
-  logic [BEAT_W-1:0] cap_word;
-  int unsigned       cap_group;
-  logic              cap_bank;
+  logic        [BEAT_W-1:0] cap_word;
+  int unsigned              cap_group;
+  logic                     cap_bank;
 
   assign cap_group = int'(beat.pos.row) * STM1_COLS + (int'(beat.pos.col) >> SHIFT);
   assign cap_word = {
@@ -150,9 +150,9 @@ module cpd_hopp_tb
       if (beat.pos.fs) begin
         tx_frames_o <= tx_frames_o + 1;
         cap_bank <= !cap_bank;
-        tx_cap[int'(!cap_bank) * GROUPS + cap_group][BEAT_W*int'(beat.pos.slot)+:BEAT_W] <= cap_word;
+        tx_cap[int'(!cap_bank)*GROUPS+cap_group][BEAT_W*int'(beat.pos.slot)+:BEAT_W] <= cap_word;
       end else begin
-        tx_cap[int'(cap_bank) * GROUPS + cap_group][BEAT_W*int'(beat.pos.slot)+:BEAT_W] <= cap_word;
+        tx_cap[int'(cap_bank)*GROUPS+cap_group][BEAT_W*int'(beat.pos.slot)+:BEAT_W] <= cap_word;
       end
       for (int s = 0; s < int'(N); s++) slip_count_o[s] <= slip_count_o[s] + 16'(slip[s]);
     end

@@ -1,18 +1,18 @@
 module cpd_hopp_pos
   import cpd_pkg::*;
 (
-  input  cpd_pos_t   pos_i,
-  output logic       soh_o,
-  output logic       h1_o,
-  output logic       y_o,
-  output logic       h2_o,
-  output logic       ones_o,
-  output logic       h3_o,
-  output logic       pay_o,
-  output logic       stuff_o,
-  output logic       last_o,
-  output au_ptr_t    unit_o,
-  output logic [1:0] phase_o
+    input  cpd_pos_t       pos_i,
+    output logic           soh_o,
+    output logic           h1_o,
+    output logic           y_o,
+    output logic           h2_o,
+    output logic           ones_o,
+    output logic           h3_o,
+    output logic           pay_o,
+    output logic           stuff_o,
+    output logic           last_o,
+    output au_ptr_t        unit_o,
+    output logic     [1:0] phase_o
 );
 
   localparam int unsigned SHIFT = $clog2(N);
@@ -34,13 +34,18 @@ module cpd_hopp_pos
     endcase
   endfunction
 
-  logic                row3;
+  logic row3;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // frame start and slot do not change the decode
+  logic unused_pos;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign unused_pos = pos_i.fs ^ ^pos_i.slot;
   col_t                pay_col;
   col_t                h3_col;
   logic [AU_COL_W-1:0] au_col;
-  logic [16:0]         col_x171;
-  logic [6:0]          col3;
-  logic [1:0]          h3_index;
+  logic [         6:0] col3;
+  logic [         1:0] h3_index;
 
   assign row3 = (pos_i.row == row_t'(3));
   assign pay_col = pos_i.col - col_t'(SOH_COLS);
@@ -49,8 +54,7 @@ module cpd_hopp_pos
   assign h3_index = 2'(h3_col >> SHIFT);
 
   // x * 171 / 512 equals x / 3 rounded down for every column below 261
-  assign col_x171 = 17'(au_col) * 17'd171;
-  assign col3 = col_x171[15:9];
+  assign col3 = 7'((17'(au_col) * 17'd171) >> 9);
 
   // overhead columns
   assign soh_o = (pos_i.col < col_t'(SOH_COLS)) && !row3;
@@ -68,12 +72,21 @@ module cpd_hopp_pos
   // H3 bytes sit in the last unit of the previous pointer window
   always_comb begin
     if (h3_o) begin
-      unit_o = LAST_UNIT;
+      unit_o  = LAST_UNIT;
       phase_o = h3_index;
     end else begin
-      unit_o = row_base(pos_i.row) + au_ptr_t'(col3);
+      unit_o  = row_base(pos_i.row) + au_ptr_t'(col3);
       phase_o = 2'(au_col - 9'(col3) * 9'd3);
     end
   end
+
+`ifndef SYNTHESIS
+  always_comb begin
+    if ((pos_i.col < col_t'(COLS)) && (pos_i.row < row_t'(ROWS))) begin
+      if (pay_o) assert (phase_o != 2'd3 && unit_o <= LAST_UNIT);
+      assert ($onehot0({soh_o, h1_o, y_o, h2_o, ones_o, h3_o, pay_o}));
+    end
+  end
+`endif
 
 endmodule

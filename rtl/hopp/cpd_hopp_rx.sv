@@ -1,23 +1,23 @@
 module cpd_hopp_rx
   import cpd_pkg::*;
 #(
-  parameter int unsigned AW = 6,
-  parameter int unsigned RAM_AW = AW + $clog2(N),
-  parameter int unsigned WORD_W = 9
+    parameter int unsigned AW = 6,
+    parameter int unsigned RAM_AW = AW + $clog2(N),
+    parameter int unsigned WORD_W = 9
 ) (
-  input  logic                clk,
-  input  logic                rst_n,
-  input  cpd_rx_beat_t        beat_i,
-  input  logic                fail_i,
-  output logic [N-1:0]        ptr_inc_o,
-  output logic [N-1:0]        ptr_dec_o,
-  output logic [N-1:0]        ptr_ndf_o,
-  output logic                we_o,
-  output logic [RAM_AW-1:0]   waddr_o,
-  output logic [WORD_W-1:0]   wdata_o,
-  output logic [N-1:0][AW:0]  wptr_o,
-  output logic [N-1:0]        ok_o,
-  output logic [N-1:0]        conc_o
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  cpd_rx_beat_t                    beat_i,
+    input  logic                            fail_i,
+    output logic         [     N-1:0]       ptr_inc_o,
+    output logic         [     N-1:0]       ptr_dec_o,
+    output logic         [     N-1:0]       ptr_ndf_o,
+    output logic                            we_o,
+    output logic         [RAM_AW-1:0]       waddr_o,
+    output logic         [WORD_W-1:0]       wdata_o,
+    output logic         [     N-1:0][AW:0] wptr_o,
+    output logic         [     N-1:0]       ok_o,
+    output logic         [     N-1:0]       conc_o
 );
 
   localparam bit CONC_EN = (N >= 4);
@@ -63,7 +63,6 @@ module cpd_hopp_rx
     logic       valid;
     logic       fs;
     slot_t      slot;
-    logic       h1;
     logic       h2;
     logic       h3;
     logic       pay;
@@ -95,61 +94,70 @@ module cpd_hopp_rx
     return '0;
   endfunction
 
-  rx_slot_t        st_q      [N];
-  byte_t           h1_q      [N];
-  wptr_t           wr_q      [N];
-  logic            lead_we_q [N];
-  logic [AW-1:0]   lead_addr_q [N];
-  logic            lead_j1_q [N];
-  logic [N-1:0]    ok_held_q;
-  logic [N-1:0]    conc_held_q;
-  rx_stage_t       s1_q;
+  rx_slot_t           st_q        [N];
+  byte_t              h1_q        [N];
+  wptr_t              wr_q        [N];
+  logic               lead_we_q   [N];
+  logic      [AW-1:0] lead_addr_q [N];
+  logic               lead_j1_q   [N];
+  logic      [ N-1:0] ok_held_q;
+  logic      [ N-1:0] conc_held_q;
+  rx_stage_t          s1_q;
 
   // position decode
-  logic       pos_soh;
-  logic       pos_h1;
-  logic       pos_y;
-  logic       pos_h2;
-  logic       pos_ones;
-  logic       pos_h3;
-  logic       pos_pay;
-  logic       pos_stuff;
-  logic       pos_last;
-  au_ptr_t    pos_unit;
-  logic [1:0] pos_phase;
+  logic               pos_h1;
+  logic               pos_h2;
+  logic               pos_h3;
+  logic               pos_pay;
+  logic               pos_stuff;
+  au_ptr_t            pos_unit;
+  logic      [   1:0] pos_phase;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the decoder is shared with the transmit side, which needs these
+  logic               pos_soh;
+  logic               pos_y;
+  logic               pos_ones;
+  logic               pos_last;
+  // the scrambled copy of the byte has no use here
+  byte_t              unused_scr;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign unused_scr = beat_i.scr;
 
   cpd_hopp_pos u_pos (
-    .pos_i  (beat_i.pos),
-    .soh_o  (pos_soh),
-    .h1_o   (pos_h1),
-    .y_o    (pos_y),
-    .h2_o   (pos_h2),
-    .ones_o (pos_ones),
-    .h3_o   (pos_h3),
-    .pay_o  (pos_pay),
-    .stuff_o(pos_stuff),
-    .last_o (pos_last),
-    .unit_o (pos_unit),
-    .phase_o(pos_phase)
+      .pos_i  (beat_i.pos),
+      .soh_o  (pos_soh),
+      .h1_o   (pos_h1),
+      .y_o    (pos_y),
+      .h2_o   (pos_h2),
+      .ones_o (pos_ones),
+      .h3_o   (pos_h3),
+      .pay_o  (pos_pay),
+      .stuff_o(pos_stuff),
+      .last_o (pos_last),
+      .unit_o (pos_unit),
+      .phase_o(pos_phase)
   );
 
   // pointer classification against the active offset
-  rx_slot_t cur;
-  byte_t    h1_byte;
-  au_ptr_t  value;
-  au_ptr_t  flips;
-  logic     ndf_on;
-  logic     ndf_off;
-  logic     in_range;
-  logic     i_major;
-  logic     d_major;
-  ev_e      ev;
+  rx_state_e cur_state;
+  au_ptr_t   cur_off;
+  byte_t     h1_byte;
+  au_ptr_t   value;
+  au_ptr_t   flips;
+  logic      ndf_on;
+  logic      ndf_off;
+  logic      in_range;
+  logic      i_major;
+  logic      d_major;
+  ev_e       ev;
 
   always_comb begin
-    cur = st_q[beat_i.pos.slot];
+    cur_state = st_q[beat_i.pos.slot].state;
+    cur_off = st_q[beat_i.pos.slot].off;
     h1_byte = h1_q[beat_i.pos.slot];
     value = {h1_byte[1:0], beat_i.data};
-    flips = value ^ cur.off;
+    flips = value ^ cur_off;
     ndf_on = near(h1_byte[7:4], NDF_ENABLE);
     ndf_off = near(h1_byte[7:4], NDF_NORMAL);
     in_range = value <= PTR_MAX;
@@ -158,11 +166,11 @@ module cpd_hopp_rx
 
     if ((h1_byte == 8'hFF) && (beat_i.data == 8'hFF)) begin
       ev = EV_AIS;
-    end else if (ndf_off && (cur.state == RX_NORM) && (flips == '0)) begin
+    end else if (ndf_off && (cur_state == RX_NORM) && (flips == '0)) begin
       ev = EV_NORM;
-    end else if (ndf_off && (cur.state == RX_NORM) && i_major && !d_major) begin
+    end else if (ndf_off && (cur_state == RX_NORM) && i_major && !d_major) begin
       ev = EV_INC;
-    end else if (ndf_off && (cur.state == RX_NORM) && d_major && !i_major) begin
+    end else if (ndf_off && (cur_state == RX_NORM) && d_major && !i_major) begin
       ev = EV_DEC;
     end else if (ndf_on && in_range) begin
       ev = EV_NDF;
@@ -182,7 +190,6 @@ module cpd_hopp_rx
       s1_q.valid <= beat_i.valid;
       s1_q.fs <= beat_i.valid && beat_i.pos.fs;
       s1_q.slot <= beat_i.pos.slot;
-      s1_q.h1 <= pos_h1;
       s1_q.h2 <= pos_h2;
       s1_q.h3 <= pos_h3;
       s1_q.pay <= pos_pay;
@@ -196,24 +203,24 @@ module cpd_hopp_rx
   end
 
   // interpreter state machine, one slot per cycle
-  rx_slot_t   st;
-  rx_slot_t   nx;
-  ev_e        ev_eff;
-  logic       inv_hit;
-  logic       to_norm;
-  logic       to_ais;
-  logic       to_lop;
-  logic       to_conc;
-  logic       take_inc;
-  logic       take_dec;
-  logic       take_ndf;
-  logic [N-1:0] conc_now;
-  logic [N-1:0] ok_now;
+  rx_slot_t         st;
+  rx_slot_t         nx;
+  ev_e              ev_eff;
+  logic             inv_hit;
+  logic             to_norm;
+  logic             to_ais;
+  logic             to_lop;
+  logic             to_conc;
+  logic             take_inc;
+  logic             take_dec;
+  logic             take_ndf;
+  logic     [N-1:0] conc_now;
+  logic     [N-1:0] ok_now;
 
   always_comb begin
     for (int s = 0; s < int'(N); s++) begin
       conc_now[s] = (st_q[s].state == RX_CONC) && !fail_i;
-      ok_now[s] = (st_q[s].state == RX_NORM) && !fail_i;
+      ok_now[s]   = (st_q[s].state == RX_NORM) && !fail_i;
     end
   end
 
@@ -222,11 +229,11 @@ module cpd_hopp_rx
     nx = st;
     ev_eff = s1_q.ev;
     if ((ev_eff == EV_CONC) && (!CONC_EN || (s1_q.slot == '0))) ev_eff = EV_INV;
-    inv_hit = 1'b0;
-    to_norm = 1'b0;
-    to_ais = 1'b0;
-    to_lop = 1'b0;
-    to_conc = 1'b0;
+    inv_hit  = 1'b0;
+    to_norm  = 1'b0;
+    to_ais   = 1'b0;
+    to_lop   = 1'b0;
+    to_conc  = 1'b0;
     take_inc = 1'b0;
     take_dec = 1'b0;
     take_ndf = 1'b0;
@@ -255,18 +262,18 @@ module cpd_hopp_rx
           inv_hit = (ev_eff == EV_NEW) || (ev_eff == EV_CONC) || (ev_eff == EV_INV);
           case (ev_eff)
             EV_INC: begin
-              nx.off = (st.off == PTR_MAX) ? '0 : st.off + 1'b1;
-              nx.inc = 1'b1;
+              nx.off   = (st.off == PTR_MAX) ? '0 : st.off + 1'b1;
+              nx.inc   = 1'b1;
               take_inc = 1'b1;
             end
             EV_DEC: begin
-              nx.off = (st.off == '0) ? PTR_MAX : st.off - 1'b1;
-              nx.dec = 1'b1;
+              nx.off   = (st.off == '0) ? PTR_MAX : st.off - 1'b1;
+              nx.dec   = 1'b1;
               take_dec = 1'b1;
             end
             EV_NDF: begin
-              nx.off = s1_q.value;
-              to_lop = (st.ndf_cnt == 3'd7);
+              nx.off   = s1_q.value;
+              to_lop   = (st.ndf_cnt == 3'd7);
               take_ndf = !to_lop;
             end
             EV_NEW: begin
@@ -279,26 +286,26 @@ module cpd_hopp_rx
         RX_AIS: begin
           inv_hit = (ev_eff == EV_NEW) || (ev_eff == EV_INV);
           if (ev_eff == EV_NDF) begin
-            nx.off = s1_q.value;
+            nx.off   = s1_q.value;
             take_ndf = 1'b1;
-            to_norm = 1'b1;
+            to_norm  = 1'b1;
           end else if ((ev_eff == EV_NEW) && (nx.new_cnt == 2'd3)) begin
-            nx.off = s1_q.value;
+            nx.off  = s1_q.value;
             to_norm = 1'b1;
           end
           to_conc = (nx.conc_cnt == 2'd3);
         end
         RX_LOP: begin
           if ((ev_eff == EV_NEW) && (nx.new_cnt == 2'd3)) begin
-            nx.off = s1_q.value;
+            nx.off  = s1_q.value;
             to_norm = 1'b1;
           end
-          to_ais = (nx.ais_cnt == 2'd3);
+          to_ais  = (nx.ais_cnt == 2'd3);
           to_conc = (nx.conc_cnt == 2'd3);
         end
         default: begin
           inv_hit = (ev_eff != EV_AIS) && (ev_eff != EV_CONC);
-          to_ais = (nx.ais_cnt == 2'd3);
+          to_ais  = (nx.ais_cnt == 2'd3);
         end
       endcase
 
@@ -318,23 +325,23 @@ module cpd_hopp_rx
         nx.state = RX_LOP;
       end
       if (nx.state != st.state) begin
-        nx.ais_cnt = '0;
+        nx.ais_cnt  = '0;
         nx.conc_cnt = '0;
-        nx.new_cnt = '0;
-        nx.inv_cnt = '0;
-        nx.ndf_cnt = '0;
+        nx.new_cnt  = '0;
+        nx.inv_cnt  = '0;
+        nx.ndf_cnt  = '0;
       end
     end
   end
 
   // store write, members follow their leader's column
-  slot_t         lead;
-  logic          member;
-  logic          own_we;
-  logic          own_j1;
-  logic          store_we;
-  logic [AW-1:0] store_addr;
-  logic          store_j1;
+  slot_t          lead;
+  logic           member;
+  logic           own_we;
+  logic           own_j1;
+  logic           store_we;
+  logic  [AW-1:0] store_addr;
+  logic           store_j1;
 
   always_comb begin
     lead = lead_of(conc_now, int'(s1_q.slot));
@@ -343,13 +350,13 @@ module cpd_hopp_rx
         ((s1_q.pay && !(s1_q.stuff && st.inc)) || (s1_q.h3 && st.dec));
     own_j1 = (s1_q.unit == st.off) && (s1_q.phase == 2'd0);
     if (member) begin
-      store_we = s1_q.valid && !fail_i && lead_we_q[lead];
+      store_we   = s1_q.valid && !fail_i && lead_we_q[lead];
       store_addr = lead_addr_q[lead];
-      store_j1 = lead_j1_q[lead];
+      store_j1   = lead_j1_q[lead];
     end else begin
-      store_we = own_we;
+      store_we   = own_we;
       store_addr = wr_q[s1_q.slot][AW-1:0];
-      store_j1 = own_j1;
+      store_j1   = own_j1;
     end
   end
 
@@ -388,9 +395,9 @@ module cpd_hopp_rx
       end
 
       if (s1_q.valid) begin
-        lead_we_q[s1_q.slot] <= own_we;
+        lead_we_q[s1_q.slot]   <= own_we;
         lead_addr_q[s1_q.slot] <= wr_q[s1_q.slot][AW-1:0];
-        lead_j1_q[s1_q.slot] <= own_j1;
+        lead_j1_q[s1_q.slot]   <= own_j1;
       end
       if (store_we) wr_q[s1_q.slot] <= wr_q[s1_q.slot] + 1'b1;
 
@@ -432,13 +439,12 @@ module cpd_hopp_rx
   end
 
 `ifndef SYNTHESIS
-  a_one_event: assert property (
-    @(posedge clk) disable iff (!rst_n) $onehot0(ptr_inc_o | ptr_dec_o | ptr_ndf_o)
-  );
-  a_no_write_in_fail: assert property (@(posedge clk) disable iff (!rst_n) fail_i |=> !we_o);
-  a_member_has_leader: assert property (
-    @(posedge clk) disable iff (!rst_n) !conc_now[0]
-  );
+  a_one_event :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ptr_inc_o | ptr_dec_o | ptr_ndf_o));
+  a_no_write_in_fail :
+  assert property (@(posedge clk) disable iff (!rst_n) fail_i |=> !we_o);
+  a_member_has_leader :
+  assert property (@(posedge clk) disable iff (!rst_n) !conc_now[0]);
 `endif
 
 endmodule

@@ -1,22 +1,25 @@
 module cpd_hopp_tx
   import cpd_pkg::*;
 #(
-  parameter int unsigned AW = 6,
-  parameter int unsigned RAM_AW = AW + $clog2(N),
-  parameter int unsigned WORD_W = 9
+    parameter int unsigned AW = 6,
+    parameter int unsigned RAM_AW = AW + $clog2(N),
+    parameter int unsigned WORD_W = 9
 ) (
-  input  logic                clk,
-  input  logic                rst_n,
-  input  cpd_tx_time_t        tm_i,
-  input  logic                line_fail_i,
-  input  logic [N-1:0][AW:0]  wptr_i,
-  input  logic [N-1:0]        ok_i,
-  input  logic [N-1:0]        conc_i,
-  output logic                re_o,
-  output logic [RAM_AW-1:0]   raddr_o,
-  input  logic [WORD_W-1:0]   rdata_i,
-  output cpd_tx_beat_t        beat_o,
-  output logic [N-1:0]        slip_o
+    input  logic                            clk,
+    input  logic                            rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // only the position of the timing is used
+    input  cpd_tx_time_t                    tm_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                            line_fail_i,
+    input  logic         [     N-1:0][AW:0] wptr_i,
+    input  logic         [     N-1:0]       ok_i,
+    input  logic         [     N-1:0]       conc_i,
+    output logic                            re_o,
+    output logic         [RAM_AW-1:0]       raddr_o,
+    input  logic         [WORD_W-1:0]       rdata_i,
+    output cpd_tx_beat_t                    beat_o,
+    output logic         [     N-1:0]       slip_o
 );
 
   localparam bit CONC_EN = (N >= 4);
@@ -127,22 +130,22 @@ module cpd_hopp_tx
   endfunction
 
   // stage 1, position decode
-  stage1_t    s1_q;
-  stage1_t    s1_d;
+  stage1_t s1_q;
+  stage1_t s1_d;
 
   cpd_hopp_pos u_pos (
-    .pos_i  (tm_i.pos),
-    .soh_o  (s1_d.soh),
-    .h1_o   (s1_d.h1),
-    .y_o    (s1_d.y),
-    .h2_o   (s1_d.h2),
-    .ones_o (s1_d.ones),
-    .h3_o   (s1_d.h3),
-    .pay_o  (s1_d.pay),
-    .stuff_o(s1_d.stuff),
-    .last_o (s1_d.last),
-    .unit_o (s1_d.unit),
-    .phase_o(s1_d.phase)
+      .pos_i  (tm_i.pos),
+      .soh_o  (s1_d.soh),
+      .h1_o   (s1_d.h1),
+      .y_o    (s1_d.y),
+      .h2_o   (s1_d.h2),
+      .ones_o (s1_d.ones),
+      .h3_o   (s1_d.h3),
+      .pay_o  (s1_d.pay),
+      .stuff_o(s1_d.stuff),
+      .last_o (s1_d.last),
+      .unit_o (s1_d.unit),
+      .phase_o(s1_d.phase)
   );
 
   assign s1_d.pos = tm_i.pos;
@@ -156,16 +159,14 @@ module cpd_hopp_tx
   end
 
   // per-slot state
-  tx_slot_t     st_q   [N];
-  act_t         act_q  [N];
-  word_t        head_q [N];
-  logic [N-1:0] grp_q;
-  logic [N-1:0] rehunt_q;
-  slot_t        read_slot_q;
+  tx_slot_t         st_q     [N];
+  act_t             act_q    [N];
+  logic     [N-1:0] grp_q;
+  logic     [N-1:0] rehunt_q;
 
   // group membership changes only at a column boundary
-  logic [N-1:0] grp_now;
-  logic [N-1:0] regroup;
+  logic     [N-1:0] grp_now;
+  logic     [N-1:0] regroup;
 
   always_comb begin
     grp_now = grp_q;
@@ -176,7 +177,7 @@ module cpd_hopp_tx
       for (int s = 1; s < int'(N); s++) begin
         if (grp_now[s] != grp_q[s]) begin
           regroup[lead_of(grp_now, s)] = 1'b1;
-          regroup[lead_of(grp_q, s)] = 1'b1;
+          regroup[lead_of(grp_q, s)]   = 1'b1;
         end
       end
     end
@@ -184,34 +185,47 @@ module cpd_hopp_tx
   end
 
   // stage 2, one slot per cycle
-  slot_t      s;
-  tx_slot_t   st;
-  tx_slot_t   nx;
-  word_t      head;
-  wptr_t      wr;
-  wptr_t      fill0;
-  wptr_t      fill1;
-  wptr_t      rd1;
-  logic       ok;
-  logic       grouped;
-  slot_t      lead;
-  act_t       act;
-  logic       vc_pos;
-  logic       label_zero;
-  logic       consume;
-  logic       emit;
-  logic       adopt;
-  logic       slip;
-  logic       ais_out;
-  logic       pl_out;
-  au_ptr_t    label_ptr;
-  byte_t      data_out;
-  wptr_t      read_ptr;
+  slot_t             s;
+  tx_slot_t          st;
+  tx_slot_t          nx;
+  word_t             head;
+  wptr_t             wr;
+  wptr_t             fill0;
+  wptr_t             fill1;
+  wptr_t             rd1;
+  logic              ok;
+  logic              grouped;
+  slot_t             lead;
+  act_t              act;
+  logic              vc_pos;
+  logic              label_zero;
+  logic              consume;
+  logic              emit;
+  logic              adopt;
+  logic              slip;
+  logic              ais_out;
+  logic              pl_out;
+  au_ptr_t           label_ptr;
+  byte_t             data_out;
+  logic     [AW-1:0] read_ptr;
 
   if (N == 1) begin : g_head_direct
     // the next visit of the only slot is the next cycle, so the RAM output is the head
     assign head = word_t'(rdata_i);
   end else begin : g_head_reg
+    word_t head_q      [N];
+    slot_t read_slot_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        for (int i = 0; i < int'(N); i++) head_q[i] <= '0;
+        read_slot_q <= '0;
+      end else begin
+        read_slot_q <= s1_q.pos.slot;
+        head_q[read_slot_q] <= word_t'(rdata_i);
+      end
+    end
+
     assign head = head_q[s1_q.pos.slot];
   end
 
@@ -252,7 +266,7 @@ module cpd_hopp_tx
             consume = 1'b1;
           end else if (s1_q.phase == 2'd0) begin
             consume = 1'b1;
-            adopt = 1'b1;
+            adopt   = 1'b1;
           end
         end
       end
@@ -261,7 +275,7 @@ module cpd_hopp_tx
           if (head.j1 && !label_zero) begin
             if (s1_q.pay && (s1_q.phase == 2'd0)) begin
               consume = 1'b1;
-              adopt = 1'b1;
+              adopt   = 1'b1;
             end
           end else begin
             consume = 1'b1;
@@ -286,8 +300,8 @@ module cpd_hopp_tx
 
     // a store about to overrun is realigned at once
     if ((st.mode == TX_HUNT) || (st.mode == TX_NORM)) begin
-      rd1 = st.rd + wptr_t'(consume);
-      fill1 = wr - rd1;
+      rd1   = st.rd + wptr_t'(consume);
+      fill1 = fill0 - wptr_t'(consume);
       if ((fill1 > wptr_t'(DEPTH)) || (fill1 <= wptr_t'(UNDER)) || (fill1 >= wptr_t'(OVER))) begin
         rd1 = wr - wptr_t'(CENTRE);
         slip = (nx.mode == TX_NORM);
@@ -296,7 +310,7 @@ module cpd_hopp_tx
       nx.rd = rd1;
     end
 
-    // pointer decision once per frame, before H1
+    // pointer decision once per frame, before H1, where no J1 can be adopted
     if (s1_q.last) begin
       nx.inc = 1'b0;
       nx.dec = 1'b0;
@@ -305,11 +319,11 @@ module cpd_hopp_tx
       end else if ((fill1 >= wptr_t'(SLIP_HIGH)) || (fill1 <= wptr_t'(SLIP_LOW))) begin
         // the slip lands on the window boundary, so the NDF below describes every byte after it
         if (fill1 >= wptr_t'(SLIP_HIGH)) begin
-          nx.rd = rd1 + wptr_t'(SLIP_BYTES);
-          nx.ptr = ptr_sub(nx.ptr, au_ptr_t'(SLIP_UNITS));
+          nx.rd  = rd1 + wptr_t'(SLIP_BYTES);
+          nx.ptr = ptr_sub(st.ptr, au_ptr_t'(SLIP_UNITS));
         end else begin
-          nx.rd = rd1 - wptr_t'(SLIP_BYTES);
-          nx.ptr = ptr_add(nx.ptr, au_ptr_t'(SLIP_UNITS));
+          nx.rd  = rd1 - wptr_t'(SLIP_BYTES);
+          nx.ptr = ptr_add(st.ptr, au_ptr_t'(SLIP_UNITS));
         end
         slip = 1'b1;
         nx.hdr = nx.ptr;
@@ -322,16 +336,16 @@ module cpd_hopp_tx
         nx.ndf = 1'b0;
         nx.quiet = '0;
       end else if ((st.quiet == 2'd3) && (fill1 < wptr_t'(JUST_LOW))) begin
-        nx.hdr = nx.ptr ^ I_BITS;
+        nx.hdr = st.ptr ^ I_BITS;
         nx.hdr_ndf = 1'b0;
         nx.inc = 1'b1;
-        nx.ptr = ptr_add(nx.ptr, au_ptr_t'(1));
+        nx.ptr = ptr_add(st.ptr, au_ptr_t'(1));
         nx.quiet = '0;
       end else if ((st.quiet == 2'd3) && (fill1 > wptr_t'(JUST_HIGH))) begin
-        nx.hdr = nx.ptr ^ D_BITS;
+        nx.hdr = st.ptr ^ D_BITS;
         nx.hdr_ndf = 1'b0;
         nx.dec = 1'b1;
-        nx.ptr = ptr_sub(nx.ptr, au_ptr_t'(1));
+        nx.ptr = ptr_sub(st.ptr, au_ptr_t'(1));
         nx.quiet = '0;
       end else begin
         nx.hdr = nx.ptr;
@@ -354,9 +368,9 @@ module cpd_hopp_tx
     end
     if (nx.mode != TX_NORM) nx.live = 1'b0;
 
-    ais_out = !ok || !st.live;
-    pl_out = emit && !ais_out;
-    read_ptr = nx.rd;
+    ais_out  = !ok || !st.live;
+    pl_out   = emit && !ais_out;
+    read_ptr = nx.rd[AW-1:0];
 
     // members repeat their leader's decision on their own bytes
     if (grouped) begin
@@ -371,7 +385,7 @@ module cpd_hopp_tx
       ais_out = act.ais;
       pl_out = act.pl && !act.ais;
       label_ptr = act.ptr;
-      read_ptr = st_q[lead].rd;
+      read_ptr = st_q[lead].rd[AW-1:0];
     end
 
     if (s1_q.soh) begin
@@ -392,27 +406,23 @@ module cpd_hopp_tx
   end
 
   assign re_o = 1'b1;
-  assign raddr_o = RAM_AW'({s, read_ptr[AW-1:0]});
+  assign raddr_o = RAM_AW'({s, read_ptr});
 
   stage2_t s2_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int i = 0; i < int'(N); i++) begin
-        st_q[i] <= '{mode: TX_AIS, default: '0};
+        st_q[i]  <= '{mode: TX_AIS, default: '0};
         act_q[i] <= '{ais: 1'b1, default: '0};
-        head_q[i] <= '0;
       end
       grp_q <= '0;
       rehunt_q <= '0;
-      read_slot_q <= '0;
       slip_o <= '0;
       s2_q <= '0;
     end else begin
       st_q[s] <= nx;
       if (!grouped) act_q[s] <= '{ais: ais_out, pl: pl_out, ptr: label_ptr};
-      read_slot_q <= s;
-      head_q[read_slot_q] <= word_t'(rdata_i);
       grp_q <= grp_now;
       rehunt_q <= (rehunt_q | regroup) & ~(N'(1) << s);
       slip_o <= N'(slip) << s;
@@ -493,38 +503,47 @@ module cpd_hopp_tx
   end
 
   cpd_pipe #(
-    .T    (cpd_tx_beat_t),
-    .DEPTH(HOPP_TX_LAT - STAGES)
+      .T    (cpd_tx_beat_t),
+      .DEPTH(HOPP_TX_LAT - STAGES)
   ) u_out_pipe (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .d_i  (s4_q),
-    .q_o  (beat_o)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (s4_q),
+      .q_o  (beat_o)
   );
 
 `ifndef SYNTHESIS
   int unsigned warm;
+  cpd_pos_t    pos_hist [HOPP_TX_LAT];
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) warm <= 0;
-    else if (warm < HOPP_TX_LAT + 1) warm <= warm + 1;
+    if (!rst_n) begin
+      warm <= 0;
+    end else begin
+      if (warm < HOPP_TX_LAT) warm <= warm + 1;
+      pos_hist[0] <= tm_i.pos;
+      for (int i = 1; i < int'(HOPP_TX_LAT); i++) pos_hist[i] <= pos_hist[i-1];
+    end
   end
 
-  a_latency: assert property (
+  a_latency :
+  assert property (
     @(posedge clk) disable iff (!rst_n)
-    (warm > HOPP_TX_LAT) |-> (beat_o.pos == $past(tm_i.pos, HOPP_TX_LAT))
+    (warm == HOPP_TX_LAT) |-> (beat_o.pos == pos_hist[HOPP_TX_LAT-1])
   );
-  a_ais_no_payload: assert property (
-    @(posedge clk) disable iff (!rst_n) beat_o.side.au_ais |-> !beat_o.pl
-  );
-  a_read_behind_write: assert property (
+  a_ais_no_payload :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_o.side.au_ais |-> !beat_o.pl);
+  a_read_behind_write :
+  assert property (
     @(posedge clk) disable iff (!rst_n)
     (consume && !grouped) |-> ((fill0 != '0) && (fill0 <= wptr_t'(DEPTH)))
   );
-  a_leader_not_member: assert property (
-    @(posedge clk) disable iff (!rst_n) grouped |-> !grp_now[lead]
-  );
-  a_stage_fits: assert property (@(posedge clk) HOPP_TX_LAT >= STAGES);
+  a_no_adopt_at_decision :
+  assert property (@(posedge clk) disable iff (!rst_n) s1_q.last |-> !adopt);
+  a_leader_not_member :
+  assert property (@(posedge clk) disable iff (!rst_n) grouped |-> !grp_now[lead]);
+  a_stage_fits :
+  assert property (@(posedge clk) HOPP_TX_LAT >= STAGES);
 `endif
 
 endmodule

@@ -193,7 +193,7 @@ B2 excessive and degraded
 The B2 counts of ``b2_window`` consecutive frames (1 when set to 0) are summed, saturating at 2047. At the end
 of each window ``b2_exc`` is set if the sum is at least ``b2_exc_thr`` and cleared otherwise, and ``b2_deg``
 likewise with ``b2_deg_thr``. A threshold of 0 holds its flag clear. Windows follow each other without
-overlap, counted in frames that end in frame. LOF clears both flags and restarts the window.
+overlap and count the frame starts on ``beat_i``. LOF clears both flags and restarts the window.
 
 K1, K2 and S1
 ~~~~~~~~~~~~~
@@ -214,14 +214,15 @@ and a new marker before the 16th byte restarts it. A frame with a wrong CRC is d
 sequence. A trace is accepted after 3 consecutive identical frames with correct CRC, and ``j0_change`` is set
 in the report of the frame in which the accepted trace changes. TIM is asserted when ``j0_tim_en`` is set, a
 trace has been accepted, and its 15 characters differ from bytes 1 to 15 of ``j0_exp``. Byte 0 of
-``j0_exp`` (bits 7:0) is not compared.
+``j0_exp`` (bits 7:0) is not compared. LOF restarts the trace frame and the repetition count but keeps the
+accepted trace.
 
 Frame report
 ~~~~~~~~~~~~
 
 A report is written at every frame start on ``beat_i`` and describes the frame that ends there. It crosses to
 the transmit domain through a 4-entry FIFO that is read every cycle, so it appears as a one-cycle
-``rpt_valid_o`` pulse a few transmit cycles later.
+``rpt_valid_o`` pulse a few transmit cycles later. No report is written while ``beat_i`` is invalid.
 
 .. list-table::
    :header-rows: 1

@@ -414,19 +414,40 @@ module cpd_ho_pohmon
   // status per slot, a concatenated member shows its head
   always_comb begin
     for (int s = 0; s < int'(N); s++) begin
-      slot_t h;
-      h = head[s];
-      sts_next[s] = '0;
-      sts_next[s].ais = au_ais[s];
-      sts_next[s].concat = concat[s];
-      if (!au_ais[s]) begin
-        sts_next[s].tim = tim[h] && cfg_i.tim_en;
-        sts_next[s].uneq = c2_valid[h] && (c2_acc[h] == C2_UNEQ);
-        sts_next[s].plm = c2_valid[h] && (c2_acc[h] != C2_UNEQ) && (c2_acc[h] != C2_EQUIPPED) &&
-            (cfg_i.c2_exp != C2_EQUIPPED) && (c2_acc[h] != cfg_i.c2_exp);
-        sts_next[s].rdi = rdi[h];
-        sts_next[s].lom = lom[h];
-      end
+      logic up;
+      logic h_tim;
+      logic h_valid;
+      logic [7:0] h_c2;
+      logic h_rdi;
+      logic h_lom;
+      up = !au_ais[s];
+      h_tim = tim[head[s]];
+      h_valid = c2_valid[head[s]];
+      h_c2 = c2_acc[head[s]];
+      h_rdi = rdi[head[s]];
+      h_lom = lom[head[s]];
+      sts_next[s] = '{
+          ais: au_ais[s],
+          lop: 1'b0,
+          tim: up && h_tim && cfg_i.tim_en,
+          uneq: up && h_valid && (h_c2 == C2_UNEQ),
+          plm:
+          up
+          &&
+          h_valid
+          && (
+          h_c2 != C2_UNEQ
+          ) && (
+          h_c2 != C2_EQUIPPED
+          ) && (
+          cfg_i.c2_exp != C2_EQUIPPED
+          ) && (
+          h_c2 != cfg_i.c2_exp
+          ),
+          rdi: up && h_rdi,
+          lom: up && h_lom,
+          concat: concat[s]
+      };
     end
   end
 

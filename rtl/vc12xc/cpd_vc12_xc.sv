@@ -1,0 +1,603 @@
+module cpd_vc12_xc
+  import cpd_pkg::*;
+(
+    input  logic                clk,
+    input  logic                rst_n,
+    input  cpd_cfg_sncp_t       cfg_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // only the frame start, frame count and egress rotation are used
+    input  cpd_tx_time_t        tm_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                add_fs_i,
+    input  cpd_add_lookup_req_t add_req_i,
+    output cpd_add_lookup_rsp_t add_rsp_o,
+    output tpos_t               sts_a_addr_o,
+    input  cpd_lo_sts_t         sts_a_i,
+    output tpos_t               sts_b_addr_o,
+    input  cpd_lo_sts_t         sts_b_i,
+    output cpd_sncp_sel_t       sel_o,
+    input  logic                commit_i,
+    output logic                commit_busy_o,
+    input  cpd_reg_req_t        reg_req_i,
+    output cpd_reg_rsp_t        reg_rsp_o,
+    output logic                switch_o
+);
+
+  localparam int unsigned MIRROR_W = 16;
+  localparam int unsigned WORD_ADD = 0;
+  localparam int unsigned WORD_DROP_A = 1;
+  localparam int unsigned WORD_DROP_B = 2;
+  localparam int unsigned WORD_INVERSE = 3;
+  localparam int unsigned ENABLE_BIT = 31;
+  localparam logic [2:0] CMD_LAST = 3'd5;
+
+  typedef struct packed {
+    logic           add_en;
+    cpd_tu12_addr_t add;
+    logic           a_en;
+    cpd_tu12_addr_t a;
+    logic           b_en;
+    cpd_tu12_addr_t b;
+  } xc_entry_t;
+
+  typedef struct packed {
+    logic equipped;
+    e1_t  e1;
+  } inv_entry_t;
+
+  // register view of an address: M in [1:0], L in [4:2], K in [6:5], slot in [11:8], enable in [31]
+  function automatic logic [REG_DATA_W-1:0] addr_word(logic en, cpd_tu12_addr_t a);
+    logic [REG_DATA_W-1:0] w;
+    w             = '0;
+    w[ENABLE_BIT] = en;
+    w[11:8]       = 4'(a.slot);
+    w[6:5]        = a.k + 1'b1;
+    w[4:2]        = a.l + 1'b1;
+    w[1:0]        = a.m + 1'b1;
+    return w;
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // bit 7 is checked to be zero by word_ok
+  function automatic cpd_tu12_addr_t word_addr(logic [11:0] w);
+    cpd_tu12_addr_t a;
+    a.slot = slot_t'(w[11:8]);
+    a.k    = w[6:5] - 1'b1;
+    a.l    = w[4:2] - 1'b1;
+    a.m    = w[1:0] - 1'b1;
+    return a;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic word_ok(logic [REG_DATA_W-2:0] w);
+    return (int'(w[11:8]) < int'(N)) && (w[6:5] != 2'd0) && (w[4:2] != 3'd0) && (w[1:0] != 2'd0) &&
+           (w[30:12] == '0) && !w[7];
+  endfunction
+
+  // reset sweep writes the identity map into every bank
+  logic           init;
+  e1_t            init_e1;
+  cpd_tu12_addr_t init_addr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init      <= 1'b1;
+      init_e1   <= '0;
+      init_addr <= '0;
+    end else if (init) begin
+      init_e1 <= init_e1 + 1'b1;
+      if (int'(init_e1) == int'(E1S) - 1) init <= 1'b0;
+      if (init_addr.m == 2'd2) begin
+        init_addr.m <= '0;
+        if (init_addr.l == 3'd6) begin
+          init_addr.l <= '0;
+          if (init_addr.k == 2'd2) begin
+            init_addr.k    <= '0;
+            init_addr.slot <= init_addr.slot + 1'b1;
+          end else begin
+            init_addr.k <= init_addr.k + 1'b1;
+          end
+        end else begin
+          init_addr.l <= init_addr.l + 1'b1;
+        end
+      end else begin
+        init_addr.m <= init_addr.m + 1'b1;
+      end
+    end
+  end
+
+  xc_entry_t  init_entry;
+  inv_entry_t init_inv;
+
+  always_comb begin
+    init_entry.add_en = 1'b1;
+    init_entry.add    = init_addr;
+    init_entry.a_en   = 1'b1;
+    init_entry.a      = init_addr;
+    init_entry.b_en   = 1'b1;
+    init_entry.b      = init_addr;
+    init_inv.equipped = 1'b1;
+    init_inv.e1       = init_e1;
+  end
+
+  // host sequencer
+  typedef enum logic [2:0] {
+    HOST_IDLE  = 3'd0,
+    HOST_READ  = 3'd1,
+    HOST_CHECK = 3'd2,
+    HOST_CLEAR = 3'd3,
+    HOST_DONE  = 3'd4,
+    HOST_CMD   = 3'd5,
+    HOST_SEQ   = 3'd6
+  } host_state_e;
+
+  host_state_e                   host_state;
+  cpd_reg_rsp_t                  rsp;
+  logic                          quiet;
+  logic                          busy;
+  logic                          req_xc;
+  logic                          req_cmd;
+  e1_t                           req_e1;
+  logic         [           1:0] req_word;
+  logic                          req_in_range;
+  e1_t                           op_e1;
+  logic         [           1:0] op_word;
+  logic         [REG_DATA_W-1:0] op_wdata;
+  logic                          op_cmd;
+  logic                          op_bank;
+  tpos_t                         clear_pos;
+
+  assign req_xc = reg_req_i.tbl == TBL_VC12_XC;
+  assign req_cmd = reg_req_i.tbl == TBL_SNCP_CMD;
+  assign req_e1 = req_xc ? e1_t'(reg_req_i.index >> 2) : e1_t'(reg_req_i.index);
+  assign req_word = req_xc ? reg_req_i.index[1:0] : 2'd0;
+  assign req_in_range = req_xc ? (int'(reg_req_i.index[TBL_INDEX_W-1:2]) < int'(E1S)) :
+                                 (int'(reg_req_i.index) < int'(E1S));
+  assign quiet = (host_state == HOST_IDLE) || (host_state == HOST_DONE);
+
+  // banks: bit 0 selects the active drop bank, bit 1 the active inverse bank
+  logic drop_bank;
+  logic inv_bank;
+  logic drop_pending;
+  logic inv_pending;
+  logic drop_copy;
+  logic inv_copy;
+  e1_t  drop_copy_count;
+  e1_t  inv_copy_addr;
+  logic inv_copy_rd;
+  logic inv_copy_wr;
+  e1_t  inv_copy_waddr;
+
+  assign busy = init | commit_i | drop_pending | inv_pending | drop_copy | inv_copy | inv_copy_wr;
+  assign commit_busy_o = busy;
+
+  // drop and add tables, two banks each
+  logic       xc_we    [2];
+  e1_t        xc_waddr [2];
+  xc_entry_t  xc_wdata [2];
+  logic       xc_re    [2];
+  e1_t        xc_raddr [2];
+  xc_entry_t  xc_rdata [2];
+  logic       inv_we   [2];
+  tpos_t      inv_waddr[2];
+  inv_entry_t inv_wdata[2];
+  logic       inv_re   [2];
+  tpos_t      inv_raddr[2];
+  inv_entry_t inv_rdata[2];
+
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    cpd_ram_1r1w #(
+        .WIDTH($bits(xc_entry_t)),
+        .DEPTH(E1S)
+    ) u_xc_ram (
+        .clk    (clk),
+        .we_i   (xc_we[b]),
+        .waddr_i(xc_waddr[b]),
+        .wdata_i(xc_wdata[b]),
+        .re_i   (xc_re[b]),
+        .raddr_i(xc_raddr[b]),
+        .rdata_o(xc_rdata[b])
+    );
+
+    cpd_ram_1r1w #(
+        .WIDTH($bits(inv_entry_t)),
+        .DEPTH(E1S)
+    ) u_inv_ram (
+        .clk    (clk),
+        .we_i   (inv_we[b]),
+        .waddr_i(inv_waddr[b]),
+        .wdata_i(inv_wdata[b]),
+        .re_i   (inv_re[b]),
+        .raddr_i(inv_raddr[b]),
+        .rdata_o(inv_rdata[b])
+    );
+  end
+
+  // evaluation pipeline reads the active drop bank once per E1 visit
+  logic      eval_drop_bank;
+  e1_t       eval_e1_q;
+  logic      eval_valid_q;
+  xc_entry_t eval_entry;
+
+  assign eval_entry = xc_rdata[eval_drop_bank];
+
+  // host side decode of the shadow entries
+  xc_entry_t  shadow_entry;
+  inv_entry_t shadow_inv;
+  xc_entry_t  new_entry;
+  tpos_t      new_pos;
+  tpos_t      old_pos;
+  logic       new_en;
+  logic       dup;
+
+  always_comb begin
+    shadow_entry = xc_rdata[op_bank];
+    shadow_inv   = inv_rdata[op_bank];
+    new_entry    = shadow_entry;
+    new_en       = op_wdata[ENABLE_BIT];
+    unique case (op_word)
+      2'(WORD_ADD): begin
+        new_entry.add_en = new_en;
+        new_entry.add    = word_addr(op_wdata[11:0]);
+      end
+      2'(WORD_DROP_A): begin
+        new_entry.a_en = new_en;
+        new_entry.a    = word_addr(op_wdata[11:0]);
+      end
+      default: begin
+        new_entry.b_en = new_en;
+        new_entry.b    = word_addr(op_wdata[11:0]);
+      end
+    endcase
+    new_pos = tu12_pos(word_addr(op_wdata[11:0]));
+    old_pos = tu12_pos(shadow_entry.add);
+    dup     = new_en && shadow_inv.equipped && (shadow_inv.e1 != op_e1);
+  end
+
+  // RAM ports
+  logic host_xc_re;
+  logic host_inv_re;
+  e1_t host_raddr;
+  tpos_t host_inv_raddr;
+  logic host_xc_we;
+  logic host_inv_we;
+  tpos_t host_inv_waddr;
+  inv_entry_t host_inv_wdata;
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      if (init) begin
+        xc_we[b]     = 1'b1;
+        xc_waddr[b]  = init_e1;
+        xc_wdata[b]  = init_entry;
+        inv_we[b]    = 1'b1;
+        inv_waddr[b] = tpos_t'(init_e1);
+        inv_wdata[b] = init_inv;
+      end else if (b == int'(drop_bank)) begin
+        xc_we[b]     = 1'b0;
+        xc_waddr[b]  = '0;
+        xc_wdata[b]  = '0;
+        inv_we[b]    = 1'b0;
+        inv_waddr[b] = '0;
+        inv_wdata[b] = '0;
+      end else begin
+        xc_we[b]     = host_xc_we | (drop_copy & eval_valid_q & (eval_drop_bank == drop_bank));
+        xc_waddr[b]  = drop_copy ? eval_e1_q : op_e1;
+        xc_wdata[b]  = drop_copy ? eval_entry : new_entry;
+        inv_we[b]    = 1'b0;
+        inv_waddr[b] = '0;
+        inv_wdata[b] = '0;
+      end
+
+      // the inverse banks flip on their own
+      if (!init) begin
+        if (b == int'(inv_bank)) begin
+          inv_we[b]    = 1'b0;
+          inv_waddr[b] = '0;
+          inv_wdata[b] = '0;
+        end else begin
+          inv_we[b]    = host_inv_we | inv_copy_wr;
+          inv_waddr[b] = inv_copy_wr ? tpos_t'(inv_copy_waddr) : host_inv_waddr;
+          inv_wdata[b] = inv_copy_wr ? inv_rdata[inv_bank] : host_inv_wdata;
+        end
+      end
+
+      if (b == int'(drop_bank)) begin
+        xc_re[b]    = 1'b1;
+        xc_raddr[b] = tm_i.trib_slot;
+      end else begin
+        xc_re[b]    = host_xc_re;
+        xc_raddr[b] = host_raddr;
+      end
+
+      if (b == int'(inv_bank)) begin
+        inv_re[b]    = add_req_i.valid | inv_copy_rd;
+        inv_raddr[b] = add_req_i.valid ? add_req_i.pos : tpos_t'(inv_copy_addr);
+      end else begin
+        inv_re[b]    = host_inv_re;
+        inv_raddr[b] = host_inv_raddr;
+      end
+    end
+  end
+
+  // add lookup, ADD_LOOKUP_LAT cycles
+  logic                lookup_bank;
+  logic                lookup_valid;
+  cpd_add_lookup_rsp_t lookup_rsp;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_bank  <= 1'b0;
+      lookup_valid <= 1'b0;
+      add_rsp_o    <= '0;
+    end else begin
+      lookup_bank  <= inv_bank;
+      lookup_valid <= add_req_i.valid & ~init;
+      add_rsp_o    <= lookup_rsp;
+    end
+  end
+
+  always_comb begin
+    lookup_rsp.equipped = lookup_valid & inv_rdata[lookup_bank].equipped;
+    lookup_rsp.e1       = inv_rdata[lookup_bank].e1;
+  end
+
+  // bank flips, each at its reader's own frame start
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_bank       <= 1'b0;
+      inv_bank        <= 1'b0;
+      drop_pending    <= 1'b0;
+      inv_pending     <= 1'b0;
+      drop_copy       <= 1'b0;
+      inv_copy        <= 1'b0;
+      drop_copy_count <= '0;
+      inv_copy_addr   <= '0;
+      inv_copy_wr     <= 1'b0;
+      inv_copy_waddr  <= '0;
+      eval_drop_bank  <= 1'b0;
+      eval_e1_q       <= '0;
+      eval_valid_q    <= 1'b0;
+    end else begin
+      eval_drop_bank <= drop_bank;
+      eval_e1_q      <= tm_i.trib_slot;
+      eval_valid_q   <= ~init;
+
+      if (commit_i) begin
+        drop_pending <= 1'b1;
+        inv_pending  <= 1'b1;
+      end
+
+      // a write sequence in flight delays the flip to the next frame start
+      if (drop_pending && !drop_copy && tm_i.pos.fs && quiet && !init) begin
+        drop_bank       <= ~drop_bank;
+        drop_pending    <= commit_i;
+        drop_copy       <= 1'b1;
+        drop_copy_count <= '0;
+      end else if (drop_copy && eval_valid_q && eval_drop_bank == drop_bank) begin
+        drop_copy_count <= drop_copy_count + 1'b1;
+        if (int'(drop_copy_count) == int'(E1S) - 1) drop_copy <= 1'b0;
+      end
+
+      inv_copy_wr    <= inv_copy_rd;
+      inv_copy_waddr <= inv_copy_addr;
+      if (inv_pending && !inv_copy && !inv_copy_wr && add_fs_i && quiet && !init) begin
+        inv_bank      <= ~inv_bank;
+        inv_pending   <= commit_i;
+        inv_copy      <= 1'b1;
+        inv_copy_addr <= '0;
+      end else if (inv_copy_rd) begin
+        inv_copy_addr <= inv_copy_addr + 1'b1;
+        if (int'(inv_copy_addr) == int'(E1S) - 1) inv_copy <= 1'b0;
+      end
+    end
+  end
+
+  assign inv_copy_rd = inv_copy & ~add_req_i.valid;
+
+  // host table access
+  always_comb begin
+    host_xc_re     = 1'b0;
+    host_inv_re    = 1'b0;
+    host_raddr     = req_e1;
+    host_inv_raddr = tpos_t'(req_e1);
+    host_xc_we     = 1'b0;
+    host_inv_we    = 1'b0;
+    host_inv_waddr = new_pos;
+    host_inv_wdata = '0;
+    if (host_state == HOST_IDLE && reg_req_i.valid && req_xc && req_in_range && !busy) begin
+      if (reg_req_i.write) begin
+        host_xc_re     = word_ok(reg_req_i.wdata[REG_DATA_W-2:0]) && req_word != 2'(WORD_INVERSE);
+        host_inv_re    = host_xc_re;
+        host_inv_raddr = tu12_pos(word_addr(reg_req_i.wdata[11:0]));
+      end else begin
+        host_xc_re  = req_word != 2'(WORD_INVERSE);
+        host_inv_re = req_word == 2'(WORD_INVERSE);
+      end
+    end
+    if (host_state == HOST_CHECK && !(op_word == 2'(WORD_ADD) && dup)) begin
+      host_xc_we = 1'b1;
+      if (op_word == 2'(WORD_ADD)) begin
+        host_inv_we    = new_en | shadow_entry.add_en;
+        host_inv_waddr = new_en ? new_pos : old_pos;
+        host_inv_wdata = new_en ? {1'b1, op_e1} : '0;
+      end
+    end
+    if (host_state == HOST_CLEAR) begin
+      host_inv_we    = 1'b1;
+      host_inv_waddr = clear_pos;
+      host_inv_wdata = '0;
+    end
+  end
+
+  // SNCP commands and readback
+  logic                cmd_we;
+  logic                mirror_re;
+  logic [MIRROR_W-1:0] mirror_rdata;
+
+  logic                cmd_inflight;
+  logic                cmd_ok;
+
+  // the command entry carries a toggle that differs from the selector's copy, so a clear is seen once
+  assign cmd_ok = reg_req_i.wdata[2:0] <= CMD_LAST && reg_req_i.wdata[31:3] == '0;
+  assign cmd_we = host_state == HOST_SEQ && !cmd_inflight;
+  assign mirror_re = (host_state == HOST_IDLE && reg_req_i.valid && req_cmd && req_in_range &&
+                      !reg_req_i.write) || (host_state == HOST_CMD && !cmd_inflight);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_state <= HOST_IDLE;
+      rsp        <= '0;
+      op_e1      <= '0;
+      op_word    <= '0;
+      op_wdata   <= '0;
+      op_cmd     <= 1'b0;
+      op_bank    <= 1'b0;
+      clear_pos  <= '0;
+    end else begin
+      unique case (host_state)
+        HOST_IDLE: begin
+          rsp      <= '0;
+          op_e1    <= req_e1;
+          op_word  <= req_word;
+          op_wdata <= reg_req_i.wdata;
+          op_cmd   <= req_cmd;
+          op_bank  <= ~drop_bank;
+          if (reg_req_i.valid && !init) begin
+            if (!(req_xc || req_cmd) || !req_in_range) begin
+              rsp.err    <= 1'b1;
+              host_state <= HOST_DONE;
+            end else if (req_cmd && !reg_req_i.write) begin
+              host_state <= HOST_READ;
+            end else if (!busy) begin
+              if (req_cmd) begin
+                rsp.err    <= !cmd_ok;
+                host_state <= cmd_ok ? HOST_CMD : HOST_DONE;
+              end else if (!reg_req_i.write) begin
+                host_state <= HOST_READ;
+              end else if (!word_ok(
+                      reg_req_i.wdata[REG_DATA_W-2:0]
+                  ) || req_word == 2'(WORD_INVERSE)) begin
+                rsp.err    <= 1'b1;
+                host_state <= HOST_DONE;
+              end else begin
+                host_state <= HOST_CHECK;
+              end
+            end
+          end
+        end
+
+        HOST_READ: begin
+          if (op_cmd) begin
+            rsp.rdata <= REG_DATA_W'(mirror_rdata);
+          end else begin
+            unique case (op_word)
+              2'(WORD_ADD): rsp.rdata <= addr_word(shadow_entry.add_en, shadow_entry.add);
+              2'(WORD_DROP_A): rsp.rdata <= addr_word(shadow_entry.a_en, shadow_entry.a);
+              2'(WORD_DROP_B): rsp.rdata <= addr_word(shadow_entry.b_en, shadow_entry.b);
+              default: begin
+                rsp.rdata             <= REG_DATA_W'(shadow_inv.e1);
+                rsp.rdata[ENABLE_BIT] <= shadow_inv.equipped;
+              end
+            endcase
+          end
+          host_state <= HOST_DONE;
+        end
+
+        HOST_CHECK: begin
+          clear_pos <= old_pos;
+          if (op_word == 2'(WORD_ADD) && dup) begin
+            rsp.err    <= 1'b1;
+            host_state <= HOST_DONE;
+          end else if (op_word == 2'(WORD_ADD) && new_en && shadow_entry.add_en && old_pos != new_pos) begin
+            host_state <= HOST_CLEAR;
+          end else begin
+            host_state <= HOST_DONE;
+          end
+        end
+
+        HOST_CLEAR: host_state <= HOST_DONE;
+
+        HOST_CMD: begin
+          if (!cmd_inflight) host_state <= HOST_SEQ;
+        end
+
+        HOST_SEQ: begin
+          host_state <= cmd_inflight ? HOST_CMD : HOST_DONE;
+        end
+
+        default: begin
+          rsp        <= '0;
+          host_state <= HOST_IDLE;
+        end
+      endcase
+    end
+  end
+
+  always_comb begin
+    reg_rsp_o       = rsp;
+    reg_rsp_o.ready = (host_state == HOST_DONE);
+    if (host_state != HOST_DONE) begin
+      reg_rsp_o.err   = 1'b0;
+      reg_rsp_o.rdata = '0;
+    end
+  end
+
+  // SNCP selector
+  cpd_sncp_sel u_sel (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg_i         (cfg_i),
+      .init_i        (init),
+      .init_addr_i   (init_e1),
+      .eval_i        (~init),
+      .eval_e1_i     (tm_i.trib_slot),
+      .eval_frame_i  (tm_i.frame),
+      .drop_a_en_i   (eval_entry.a_en),
+      .drop_a_i      (eval_entry.a),
+      .drop_b_en_i   (eval_entry.b_en),
+      .drop_b_i      (eval_entry.b),
+      .sts_a_addr_o  (sts_a_addr_o),
+      .sts_a_i       (sts_a_i),
+      .sts_b_addr_o  (sts_b_addr_o),
+      .sts_b_i       (sts_b_i),
+      .cmd_we_i      (cmd_we),
+      .cmd_addr_i    (op_e1),
+      .cmd_i         (op_wdata[2:0]),
+      .cmd_seq_i     (~mirror_rdata[7]),
+      .cmd_inflight_o(cmd_inflight),
+      .mirror_re_i   (mirror_re),
+      .mirror_addr_i (host_state == HOST_IDLE ? req_e1 : op_e1),
+      .mirror_o      (mirror_rdata),
+      .sel_o         (sel_o),
+      .switch_o      (switch_o)
+  );
+
+`ifndef SYNTHESIS
+  a_rsp_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+    reg_rsp_o.ready |=> !reg_rsp_o.ready);
+  a_err_with_ready :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+    reg_rsp_o.err |-> reg_rsp_o.ready);
+  a_no_table_write_busy :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+    host_state == HOST_IDLE && host_xc_re |-> !busy);
+  a_busy_on_commit :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) commit_i |-> commit_busy_o);
+  a_active_drop_read_only :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+    !init |-> !xc_we[drop_bank] && !inv_we[inv_bank]);
+  a_shadow_one_writer :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+    !(drop_copy && host_xc_we) && !(inv_copy_wr && host_inv_we));
+  a_lookup_range :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+    add_req_i.valid |-> (int'(add_req_i.pos) < int'(E1S)));
+  a_inverse_unique :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+    host_state == HOST_CHECK && op_word == 2'(WORD_ADD) && new_en && !dup |->
+      !shadow_inv.equipped || shadow_inv.e1 == op_e1);
+`endif
+
+endmodule

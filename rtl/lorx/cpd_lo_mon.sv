@@ -460,14 +460,14 @@ module cpd_lo_mon
 
 `ifndef SYNTHESIS
   a_vc12_pos :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
     vc12_o.valid |-> (int'(vc12_o.pos) < int'(E1S)) && (vc12_o.mfi < mfi_t'(VC12_BYTES)));
   a_j2_is_vc12 :
-  assert property (@(posedge clk) disable iff (!rst_n) mon_j2 |-> mon_vc12 && mon_mfi == 8'd35);
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) mon_j2 |-> mon_vc12 && mon_mfi == 8'd35);
   a_bip_errors :
-  assert property (@(posedge clk) disable iff (!rst_n) mon_valid |-> bip_errors <= 2'd2);
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) mon_valid |-> bip_errors <= 2'd2);
   a_defect_mask :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
     mon_valid && masked |-> !nxt.defects.uneq && !nxt.defects.plm && !nxt.defects.tim);
 `endif
 

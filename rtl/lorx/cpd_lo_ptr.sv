@@ -442,18 +442,18 @@ module cpd_lo_ptr
 
 `ifndef SYNTHESIS
   a_mfi_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
     out_vc12_o |-> (out_mfi_o < mfi_t'(VC12_BYTES)));
   a_ptr_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
     out_valid_o && out_state_o == TU_NORM |-> (out_ptr_o < tu_ptr_t'(PTR_RANGE)));
   a_idx_range :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid_i |-> (in_idx_i < 8'(TU12_BYTES)));
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) in_valid_i |-> (in_idx_i < 8'(TU12_BYTES)));
   a_no_v_byte_out :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
     proc_valid && emit |-> !(proc_idx inside {IDX_V1, IDX_V2, IDX_V4}));
   a_one_mark :
-  assert property (@(posedge clk) disable iff (!rst_n) out_vc12_o |-> !(out_inc_o && out_dec_o));
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) out_vc12_o |-> !(out_inc_o && out_dec_o));
 `endif
 
 endmodule

@@ -4,10 +4,7 @@ module cpd_lo_rx
     parameter int unsigned LANE = 0
 ) (
     input  logic           clk,
-    /* verilator lint_off SYNCASYNCNET */
-    // the assertions sample the reset in disable iff
     input  logic           rst_n,
-    /* verilator lint_on SYNCASYNCNET */
     input  cpd_cfg_lo_t    cfg_i,
     input  cpd_tx_beat_t   beat_i,
     output cpd_vc12_beat_t vc12_o,
@@ -311,7 +308,7 @@ module cpd_lo_rx
     host_exp_addr  = EXP_W'(req_exp_index);
     host_exp_wdata = reg_req_i.wdata[7:0];
     host_re        = 1'b0;
-    if (host_state == HOST_IDLE && reg_req_i.valid) begin
+    if (host_state == HOST_IDLE && reg_req_i.valid && !init) begin
       if (req_exp && !busy && int'(req_exp_index) < int'(EXP_DEPTH)) begin
         host_exp_en = 1'b1;
         host_exp_we = reg_req_i.write;
@@ -333,7 +330,7 @@ module cpd_lo_rx
       unique case (host_state)
         HOST_IDLE: begin
           rsp <= '0;
-          if (reg_req_i.valid) begin
+          if (reg_req_i.valid && !init) begin
             host_word     <= reg_req_i.index[0];
             host_sts_read <= req_sts;
             host_slot_ais <= slot_ais[slot_of(host_pos)];
@@ -440,28 +437,35 @@ module cpd_lo_rx
     end
   end
 
+  // nothing is known about a path until the sweep is done
   always_comb begin
     sts_o     = sts_raw;
     sts_o.ais = sts_raw.ais | sts_slot_ais;
     pub_o     = pub_raw;
     pub_o.rdi = pub_raw.rdi | pub_slot_ais;
+    if (init) begin
+      sts_o     = '0;
+      sts_o.ais = 1'b1;
+      pub_o     = '0;
+      pub_o.rdi = 1'b1;
+    end
   end
 
 `ifndef SYNTHESIS
   a_rsp_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) reg_rsp_o.ready |=> !reg_rsp_o.ready);
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) reg_rsp_o.ready |=> !reg_rsp_o.ready);
   a_err_with_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) reg_rsp_o.err |-> reg_rsp_o.ready);
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) reg_rsp_o.err |-> reg_rsp_o.ready);
   a_no_write_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) host_exp_we |-> !busy);
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) host_exp_we |-> !busy);
   a_active_bank_read_only :
-  assert property (@(posedge clk) disable iff (!rst_n) !init |-> !exp_we[bank]);
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) !init |-> !exp_we[bank]);
   a_copy_no_collision :
-  assert property (@(posedge clk) disable iff (!rst_n) !(exp_re && copy_rd));
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) !(exp_re && copy_rd));
   a_busy_on_commit :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_i |-> commit_busy_o);
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) commit_i |-> commit_busy_o);
   a_shadow_one_user :
-  assert property (@(posedge clk) disable iff (!rst_n) !(copy_wr && host_exp_en));
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) !(copy_wr && host_exp_en));
 `endif
 
 endmodule

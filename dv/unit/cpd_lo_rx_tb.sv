@@ -1,0 +1,103 @@
+module cpd_lo_rx_tb
+  import cpd_pkg::*;
+#(
+    parameter int unsigned DEPTH = 1 << 21
+) (
+    input  logic         clk,
+    input  logic         rst_n,
+    input  logic         play,
+    input  cpd_cfg_lo_t  cfg,
+    input  logic         commit,
+    input  cpd_reg_req_t reg_req,
+    input  tpos_t        sts_addr,
+    input  tpos_t        pub_addr,
+    output cpd_reg_rsp_t reg_rsp,
+    output cpd_lo_sts_t  sts,
+    output cpd_lo_pub_t  pub,
+    output logic         change,
+    output logic         busy,
+    output int unsigned  played,
+    output int unsigned  read_played,
+    output int unsigned  changes
+);
+
+  localparam int unsigned BEAT_W = $bits(cpd_tx_beat_t);
+
+  logic           [BEAT_W-1:0] stream    [DEPTH];
+  int unsigned                 length;
+  int                          capture;
+  cpd_tx_beat_t                beat;
+  cpd_vc12_beat_t              vc12;
+  logic                        init_last;
+
+  initial begin
+    string path;
+    length = 0;
+    if ($value$plusargs("beats=%s", path)) begin
+      int fd;
+      logic [BEAT_W-1:0] word;
+      fd = $fopen(path, "r");
+      while ($fscanf(
+          fd, "%h\n", word
+      ) == 1) begin
+        stream[length] = word;
+        length++;
+      end
+      $fclose(fd);
+    end
+    capture = 0;
+    if ($value$plusargs("capture=%s", path)) capture = $fopen(path, "w");
+  end
+
+  // upstream keeps playing through a lane reset
+  always_ff @(posedge clk) begin
+    if (!play) played <= 0;
+    else if (played < length) played <= played + 1;
+  end
+
+  assign beat = (play && played < length) ? cpd_tx_beat_t'(stream[played]) : '0;
+
+  cpd_lo_rx #(
+      .LANE(0)
+  ) u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_i        (cfg),
+      .beat_i       (beat),
+      .vc12_o       (vc12),
+      .sts_addr_i   (sts_addr),
+      .sts_o        (sts),
+      .pub_addr_i   (pub_addr),
+      .pub_o        (pub),
+      .commit_i     (commit),
+      .commit_busy_o(busy),
+      .reg_req_i    (reg_req),
+      .reg_rsp_o    (reg_rsp),
+      .change_o     (change)
+  );
+
+  // beat index of every VC-12 byte, and markers for reset and the end of the sweep
+  always_ff @(posedge clk) begin
+    // the first evaluation at time zero sees random registers
+    if (capture != 0 && $time > 0) begin
+      if (play && vc12.valid) begin
+        $fwrite(capture, "B %0d %0d %0d %0d %0d %0d %0d %0d\n", vc12.pos, vc12.mfi, vc12.data,
+                vc12.inc, vc12.dec, vc12.ndf, vc12.ptr, played);
+      end
+      if (play && init_last && !u_dut.init) $fwrite(capture, "I %0d\n", played);
+    end
+    init_last <= u_dut.init;
+    if (u_dut.host_re) read_played <= played;
+    if (!play) changes <= 0;
+    else if (change) changes <= changes + 1;
+  end
+
+  always @(negedge rst_n) begin
+    if (capture != 0 && play) $fwrite(capture, "R %0d\n", played);
+  end
+
+  final begin
+    if (capture != 0) $fclose(capture);
+  end
+
+endmodule

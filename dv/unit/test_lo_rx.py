@@ -1,0 +1,460 @@
+"""Low-order receive lane against an independent VC-4/TU-12 builder and reference receiver."""
+
+import json
+import os
+import random
+import sys
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parent))
+sys.path.insert(0, str(HERE))
+
+import lo_vc4 as lv  # noqa: E402
+
+N = int(os.environ.get("CPD_N", "1"))
+FRAME = 2430 * N
+TBL_J2_EXP = 3
+TBL_LO_STS_A = 4
+TBL_J1_TX = 6
+EXC_THR = 8
+DEG_THR = 2
+LABEL_EXP = 0b010
+TRACE = lv.trace_message("copepod")
+TRACE_OTHER = lv.trace_message("mismatch")
+READ_LAG = 5
+
+
+def scenario(n):
+    """Frame numbers of the timeline, shared by the stream builder and the cocotb driver."""
+    if n == 1:
+        return {"frames": 340, "squelch": (240, 244), "au_ais": (270, 274), "renew": 274,
+                "relabel": 300, "reset": 320 * 2430 + 2430 // 2, "reads": [66, 120, 236, 242, 290, 330]}
+    return {"frames": 16, "squelch": None, "au_ais": None, "renew": None, "relabel": 13,
+            "reset": None, "reads": [6, 15]}
+
+
+def pack_req(valid=1, write=0, tbl=0, index=0, wdata=0):
+    return (valid << 53) | (write << 52) | (tbl << 48) | (index << 32) | wdata
+
+
+def pack_cfg(tim_en=1):
+    return (LABEL_EXP << 19) | (tim_en << 18) | (0 << 17) | (0 << 16) | (EXC_THR << 8) | DEG_THR
+
+
+def set_bip(mask):
+    def event(tu):
+        tu.gen.bip_mask = mask
+    return event
+
+
+def set_attr(name, value):
+    def event(tu):
+        setattr(tu.gen, name, value)
+    return event
+
+
+def build_stream(n, seed):
+    """Returns the builder and the per-position notes the checker needs."""
+    rng = random.Random(seed)
+    sc = scenario(n)
+    builder = lv.LineBuilder(n)
+    notes = {"truth": {}, "injected": {}}
+
+    def pointers(slot):
+        ptrs = [(p * 37 + slot * 11) % 140 for p in range(63)]
+        if slot == 0:
+            ptrs[:8] = [0, 34, 35, 69, 70, 104, 105, 139]
+            ptrs[22], ptrs[23] = 0, 139
+        return ptrs
+
+    sources = [lv.Source(rng, s, (s * 377 + 100) % lv.VC4_BYTES, s % 4, pointers(s)) for s in range(n)]
+
+    # NDF on the first multiframe for half the positions, three equal pointers for the rest
+    for s, src in enumerate(sources):
+        for p, tu in enumerate(src.tu):
+            if p % 2 == 0:
+                tu.events[0] = ("ndf", tu.ptr)
+    a = sources[0].tu
+    if n == 1:
+        a[10].events.update({6: "inc", 10: "dec", 12: "inc"})
+        a[11].events[8] = ("ndf", 77)
+        a[12].events[8] = ("new", 50)
+        a[13].events.update({m: "ais" for m in range(8, 12)})
+        a[14].events.update({m: "inv" for m in range(8, 17)})
+        a[15].events.update({12: set_bip(1), 14: set_bip(2), 15: set_bip(3), 30: set_bip(1)})
+        a[16].events.update({10: set_attr("rei", 1), 14: set_attr("rei", 0)})
+        a[17].events[10] = set_attr("label", 0b000)
+        a[18].events[10] = set_attr("label", 0b011)
+        a[19].events[10] = set_attr("rdi", 1)
+        a[20].gen.trace = TRACE_OTHER
+        a[20].gen.count = 14
+        a[21].events[8] = ("ndf1", 20)
+        a[22].events[8] = "dec"
+        a[23].events[8] = "inc"
+        a[24].events.update({m: set_bip(3) for m in range(10, 31)})
+        a[25].events.update({12: set_bip(1), 13: set_bip(1), 14: set_bip(1)})
+        a[26].events[10] = set_attr("erdi", 0b101)
+        a[27].events[10] = set_attr("rfi", 1)
+        a[28].events.update({6: "inc", 10: "inc"})
+        a[29].events.update({8: "ais", 9: "ais"})
+        notes["truth"] = {p: 235 * FRAME for p in list(range(10)) + [11, 21, 22, 23, 28]}
+        notes["truth"][10] = 11 * 4 * FRAME
+    else:
+        notes["truth"] = {p: sc["relabel"] * 2430 * n for p in range(63 * n)}
+
+    current = list(sources)
+    for f in range(sc["frames"]):
+        plans = []
+        for s in range(n):
+            squelch = sc["squelch"] is not None and sc["squelch"][0] <= f < sc["squelch"][1]
+            au_ais = sc["au_ais"] is not None and sc["au_ais"][0] <= f < sc["au_ais"][1]
+            renew = f == sc["renew"]
+            if f == sc["renew"]:
+                current[s] = lv.Source(rng, s, (s * 991 + 1500) % lv.VC4_BYTES, (s + 2) % 4,
+                                       [(p * 53 + 7) % 140 for p in range(63)])
+            if f == sc["relabel"]:
+                old = current[s]
+                current[s] = lv.Source(rng, s, (old.au_offset + 700 + 13 * s) % lv.VC4_BYTES, old.mf_phase,
+                                       [tu.ptr for tu in old.tu])
+                for tu, prev in zip(current[s].tu, old.tu):
+                    tu.gen.count = prev.gen.count
+                    tu.gen.trace = prev.gen.trace
+            plans.append(lv.SlotPlan(current[s], au_ais=au_ais, squelch=squelch, renew=renew))
+        builder.frame(f, plans)
+    notes["injected"][15] = 1 + 1 + 2 + 1
+    return builder, notes
+
+
+async def host_access(dut, tbl, index, write=0, wdata=0, limit=200000):
+    """One table access; returns (err, rdata, cycles waited, played when answered)."""
+    dut.reg_req.value = pack_req(1, write, tbl, index, wdata)
+    waited = 0
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        rsp = int(dut.reg_rsp.value)
+        waited += 1
+        if (rsp >> 33) & 1:
+            break
+        assert waited < limit, "table access never answered"
+    result = ((rsp >> 32) & 1, rsp & 0xFFFFFFFF, waited, int(dut.read_played.value))
+    await RisingEdge(dut.clk)
+    dut.reg_req.value = 0
+    return result
+
+
+async def wait_played(dut, index):
+    while int(dut.played.value) < index:
+        await ClockCycles(dut.clk, 64)
+
+
+@cocotb.test()
+async def lo_rx_run(dut):
+    sc = scenario(N)
+    log = {"reads": [], "checks": []}
+    dut.play.value = 0
+    dut.cfg.value = pack_cfg()
+    dut.commit.value = 0
+    dut.reg_req.value = 0
+    dut.sts_addr.value = 17 if N == 1 else 0
+    dut.pub_addr.value = 15 if N == 1 else 0
+    dut.rst_n.value = 0
+    await Timer(1, unit="ns")
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    await ClockCycles(dut.clk, 5)
+    dut.rst_n.value = 1
+
+    # an access in the first cycle after reset waits for the sweep
+    err, _, waited, _ = await host_access(dut, TBL_LO_STS_A, 0)
+    log["checks"].append(["first access after reset", err == 0 and waited >= 63 * N * 16, waited])
+
+    # expected traces, then the refusals
+    for p in range(63 * N):
+        for i, byte in enumerate(TRACE):
+            await host_access(dut, TBL_J2_EXP, p * 16 + i, 1, byte)
+    err, value, _, _ = await host_access(dut, TBL_J2_EXP, 5 * 16 + 3)
+    log["checks"].append(["J2 readback", err == 0 and value == TRACE[3], value])
+    err, _, _, _ = await host_access(dut, TBL_J2_EXP, 63 * N * 16)
+    log["checks"].append(["J2 index range", err == 1, err])
+    err, _, _, _ = await host_access(dut, TBL_LO_STS_A, 2, 1, 0)
+    log["checks"].append(["status write refused", err == 1, err])
+    err, _, _, _ = await host_access(dut, TBL_J1_TX, 0)
+    log["checks"].append(["foreign table refused", err == 1, err])
+    err, _, _, _ = await host_access(dut, 5, 0)
+    log["checks"].append(["other lane status refused", err == 1, err])
+
+    dut.play.value = 1
+    await ClockCycles(dut.clk, 10)
+    dut.commit.value = 1
+    await RisingEdge(dut.clk)
+    dut.commit.value = 0
+    await ReadOnly()
+    log["checks"].append(["busy after commit", int(dut.busy.value) == 1, 0])
+    await RisingEdge(dut.clk)
+
+    # a write between the commit and the flip waits, and stays in the shadow bank
+    victim = 21 if N == 1 else 1
+    err, _, waited, _ = await host_access(dut, TBL_J2_EXP, victim * 16 + 3, 1, 0x55)
+    log["checks"].append(["write held while busy", err == 0 and waited > FRAME - 20, waited])
+    err, value, _, _ = await host_access(dut, TBL_J2_EXP, victim * 16 + 3)
+    log["checks"].append(["held write in shadow", value == 0x55, value])
+
+    for frame in sc["reads"]:
+        await wait_played(dut, frame * FRAME + FRAME // 3)
+        for p in range(0, 63 * N, 1 if N == 1 else 37):
+            for word in (0, 1):
+                err, value, _, played = await host_access(dut, TBL_LO_STS_A, p * 2 + word)
+                log["reads"].append([p, word, value, played])
+        if sc["reset"] is not None and frame == 290:
+            await wait_played(dut, sc["reset"])
+            dut.rst_n.value = 0
+            await ClockCycles(dut.clk, 7)
+            dut.rst_n.value = 1
+            err, _, waited, _ = await host_access(dut, TBL_LO_STS_A, 1)
+            log["checks"].append(["access after mid-traffic reset", err == 0 and waited >= 63 * N * 16, waited])
+
+    await wait_played(dut, sc["frames"] * FRAME - 1)
+    await ClockCycles(dut.clk, 20)
+    await ReadOnly()
+    log["sts"] = int(dut.sts.value)
+    log["sts_addr"] = int(dut.sts_addr.value)
+    log["pub_addr"] = int(dut.pub_addr.value)
+    log["pub"] = int(dut.pub.value)
+    log["changes"] = int(dut.changes.value)
+    Path(os.environ["LO_RX_LOG"]).write_text(json.dumps(log))
+
+
+def parse_capture(path):
+    outputs = {}
+    markers = []
+    resets = 0
+    with open(path) as fh:
+        for line in fh:
+            part = line.split()
+            if part[0] == "B":
+                pos, mfi, data, inc, dec, ndf, ptr, played = map(int, part[1:])
+                outputs.setdefault(pos, []).append((mfi, data, inc, dec, ndf, resets, played))
+            else:
+                markers.append((part[0], int(part[1])))
+                resets += part[0] == "R"
+    return outputs, markers
+
+
+class LaneReference:
+    """Runs the reference receiver over the recorded TU-12 bytes of every position."""
+
+    def __init__(self, builder, markers, tim_expected):
+        self.builder = builder
+        self.resets = []
+        pending = None
+        for kind, value in markers:
+            if kind == "R":
+                pending = value
+            elif kind == "I" and pending is not None:
+                self.resets.append((pending, value - 1))
+                pending = None
+        self.tim_expected = tim_expected
+
+    def run(self, position, points=()):
+        """Expected output segments (one per reset epoch), the final state and the host words at points."""
+        tu, mon = lv.RefTu(), lv.RefMon(EXC_THR, DEG_THR)
+        mon.tim_en = True
+        expected = self.tim_expected(position, 0)
+        segments = [[]]
+        snaps = {}
+        todo = sorted(points)
+        epoch = 0
+        for index, idx, data, truth, renew, squelch, gen in self.builder.events.get(position, []):
+            while todo and index > todo[0]:
+                snaps[todo.pop(0)] = host_words(tu, mon)
+            if epoch < len(self.resets) and index >= self.resets[epoch][0] - 8:
+                reset_at, first = self.resets[epoch]
+                if index < reset_at:
+                    segments[-1].append(("maybe", index, None))
+                    continue
+                if index < first:
+                    continue
+                epoch += 1
+                segments.append([])
+                tu, mon = lv.RefTu(), lv.RefMon(EXC_THR, DEG_THR)
+                mon.tim_en = True
+                tu.gen = gen
+                expected = self.tim_expected(position, epoch)
+            out = tu.byte(idx, data, renew, squelch, gen)
+            if tu.state != tu.NORM or squelch:
+                mon.lost()
+            if out is not None:
+                mfi, byte, inc, dec, ndf, j2_idx, early = out
+                mon.byte(mfi, byte, ndf, j2_idx, early, expected)
+                segments[-1].append(("out", index, (mfi, byte, int(inc), int(dec), int(ndf)), truth))
+        for point in todo:
+            snaps[point] = host_words(tu, mon)
+        return segments, tu, mon, snaps
+
+
+def host_words(tu, mon):
+    word0 = defects_of(tu, mon) | (mon.accepted("label") << 8) | (mon.accepted("erdi") << 11)
+    word0 |= (mon.accepted("rfi") << 14) | (tu.state << 16) | (tu.ptr << 24)
+    word1 = (mon.rei_total << 16) | (mon.bip_total & 0xFFFF)
+    return word0, word1
+
+
+def defects_of(tu, mon, squelch=False):
+    masked = tu.state != tu.NORM or squelch
+    ais = tu.state == tu.AIS or squelch
+    lop = tu.state == tu.LOP and not squelch
+    label = mon.accepted("label")
+    uneq = not masked and label == 0
+    plm = not masked and label not in (0, LABEL_EXP, 1)
+    tim = not masked and mon.tim
+    rdi = not masked and mon.accepted("rdi") == 1
+    bits = [ais, lop, uneq, tim, plm, mon.exc, mon.deg, rdi]
+    return sum(int(b) << (7 - i) for i, b in enumerate(bits))
+
+
+def check_lane(builder, notes, capture, log_path, n):
+    log = json.loads(Path(log_path).read_text())
+    failures = [c for c in log["checks"] if not c[1]]
+    assert not failures, f"directed checks failed: {failures}"
+    outputs, markers = parse_capture(capture)
+    reset_count = sum(1 for kind, _ in markers if kind == "R")
+
+    def tim_expected(position, epoch):
+        if epoch > 0:
+            return [0] * 16
+        return TRACE
+
+    ref = LaneReference(builder, markers, tim_expected)
+    reads = {}
+    for p, word, value, played in log["reads"]:
+        reads.setdefault(p, []).append((word, value, played))
+    mismatches = []
+    delivered = 0
+    checked = 0
+    for position in range(63 * n):
+        points = [played - READ_LAG for _, _, played in reads.get(position, [])]
+        segments, _, _, snaps = ref.run(position, points)
+        got = outputs.get(position, [])
+        got_segments = [[] for _ in range(reset_count + 1)]
+        for item in got:
+            got_segments[item[5]].append(item[:5])
+        for seg_index, (want, have) in enumerate(zip(segments, got_segments)):
+            certain = [w[2] for w in want if w[0] == "out"]
+            maybe = [w for w in want if w[0] == "maybe"]
+            if maybe and seg_index < len(segments) - 1:
+                cut = [w[2] for w in want if w[0] == "out" and w[1] < min(m[1] for m in maybe)]
+                ok = have[:len(cut)] == cut and len(have) - len(cut) <= len(maybe)
+            else:
+                ok = have == certain
+            if not ok:
+                first = next((i for i, (a, b) in enumerate(zip(have, certain)) if a != b),
+                             min(len(have), len(certain)))
+                mismatches.append((position, seg_index, len(have), len(certain), first,
+                                   have[first:first + 2], certain[first:first + 2]))
+            delivered += len(have)
+        if position in notes["truth"]:
+            stop = notes["truth"][position]
+            outs = [w for w in segments[0] if w[0] == "out" and w[1] < stop]
+            assert outs, f"position {position} never acquired"
+            start = outs[0][1]
+            truth = [(ev[3], ev[2]) for ev in builder.events[position]
+                     if start <= ev[0] < stop and ev[3] is not None]
+            got_truth = [(w[2][0], w[2][1]) for w in outs]
+            assert got_truth == truth, f"position {position}: VC-12 bytes not delivered exactly once in order"
+
+        # host status words against the reference at the instant of each read
+        for word, value, played in reads.get(position, []):
+            if any(r[0] - 8 <= played <= r[1] + 8 for r in ref.resets):
+                continue
+            want = snaps[played - READ_LAG][word]
+            mask = 0xFFFFFF7F if word == 0 else 0xFFFFFFFF
+            assert value & mask == want & mask, \
+                f"status word {word} of {position} at {played}: {value:08x} != {want:08x}"
+            checked += 1
+    assert not mismatches, f"{len(mismatches)} positions differ from the reference, first {mismatches[:3]}"
+    assert delivered > 0
+    assert checked >= len(log["reads"]) // 2, "too few status reads could be checked"
+
+    # published count and status port at the end of the run
+    _, tu, mon, _ = ref.run(log["pub_addr"])
+    assert (log["pub"] >> 2) & 0xFF == mon.bip_total & 0xFF, "published BIP-2 count"
+    _, tu, mon, _ = ref.run(log["sts_addr"])
+    assert log["sts"] == defects_of(tu, mon), "status port"
+    return log
+
+
+def scenario_checks(builder, notes, log, capture):
+    """Spec-level expectations of the N=1 timeline, independent of the reference receiver."""
+    reads = {}
+    for p, word, value, played in log["reads"]:
+        reads.setdefault((p, word), []).append((played, value))
+
+    def at(p, word, frame):
+        for played, value in reads[(p, word)]:
+            if frame * FRAME <= played < (frame + 1) * FRAME:
+                return value
+        raise AssertionError(f"no read of {p} in frame {frame}")
+
+    w = lambda p: at(p, 0, 236)
+    assert (w(17) >> 5) & 1, "UNEQ not declared for label 000"
+    assert (w(18) >> 3) & 1, "PLM not declared for label 011"
+    assert (w(20) >> 4) & 1, "TIM not declared for a foreign trace"
+    assert not (w(21) >> 4) & 1, "an uncommitted expected trace went live"
+    assert (w(19) & 1), "RDI not accepted"
+    assert (w(24) >> 2) & 1, "BIP-2 excessive not declared"
+    assert (w(25) >> 1) & 1 and not (w(25) >> 2) & 1, "BIP-2 degraded expected without excessive"
+    assert (w(26) >> 11) & 7 == 0b101, "ERDI code not accepted"
+    assert (w(27) >> 14) & 1, "RFI not accepted"
+    assert w(22) >> 24 == 139 and w(23) >> 24 == 0, "pointer wrap on decrement or increment"
+    assert w(11) >> 24 == 77 and w(12) >> 24 == 50 and w(21) >> 24 == 20, "new pointers not taken"
+    assert all((w(p) >> 16) & 3 == 0 for p in range(30)), "a position is not in NORM"
+    assert at(15, 1, 236) & 0xFFFF == notes["injected"][15], "BIP-2 count differs from the injected errors"
+    assert at(16, 1, 236) >> 16 == 4, "REI count differs from the REI bits sent"
+    assert (at(14, 0, 66) >> 16) & 3 == 2, "eight invalid pointers did not give LOP"
+    assert (at(13, 0, 66) >> 16) & 3 == 0, "AIS then three equal pointers did not return to NORM"
+    for p in range(0, 63, 9):
+        assert (at(p, 0, 242) >> 7) & 1, "squelch did not show TU-AIS"
+    assert all((at(p, 0, 290) >> 16) & 3 == 0 for p in range(63)), "lane not back in NORM after the source change"
+    assert log["changes"] > 0
+
+    # after AU-AIS and a source change with renew, every path resumes on its first pointer
+    outputs, _ = parse_capture(capture)
+    renew_start = 274 * FRAME
+    worst = 0
+    for p in range(63):
+        first = next(o for o in outputs[p] if o[6] >= renew_start)
+        assert first[4] == 1, f"position {p}: first byte after the source change lacks the ndf mark"
+        worst = max(worst, first[6] - renew_start)
+    assert worst <= 6 * FRAME, f"a path waited {worst / FRAME:.2f} frames after the source change"
+    print(f"longest wait after renew: {worst / FRAME:.2f} frames")
+
+
+def run_lane(n, seed, name):
+    import cpd_sim
+    builder, notes = build_stream(n, seed)
+    work = cpd_sim.BUILD / name
+    work.mkdir(parents=True, exist_ok=True)
+    beats = work / "beats.hex"
+    capture = work / "capture.txt"
+    log_path = work / "log.json"
+    builder.write(beats)
+    sources = cpd_sim.rtl_files("lorx") + [HERE / "cpd_lo_rx_tb.sv"]
+    cpd_sim.run("cpd_lo_rx_tb", sources, "test_lo_rx", name, n=n, seed=seed,
+                plusargs=[f"+beats={beats}", f"+capture={capture}"],
+                test_dir=HERE, extra_env={"LO_RX_LOG": str(log_path)})
+    log = check_lane(builder, notes, capture, log_path, n)
+    return builder, notes, log, capture
+
+
+def test_lo_rx_n1():
+    builder, notes, log, capture = run_lane(1, 11, "lo_rx_n1")
+    scenario_checks(builder, notes, log, capture)
+
+
+def test_lo_rx_n16():
+    run_lane(16, 5, "lo_rx_n16")

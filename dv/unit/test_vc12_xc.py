@@ -1,0 +1,459 @@
+"""VC-12 cross-connect tables, add lookup and SNCP selector against a Python table model."""
+
+import copy
+import os
+import sys
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parent))
+
+N = int(os.environ.get("CPD_N", "1"))
+E1S = 63 * N
+E1_W = (E1S - 1).bit_length()
+FRAME = 2430 * N
+TBL_VC12_XC = 0
+TBL_SNCP_CMD = 1
+TBL_J2_TX = 2
+CLEAR, LOCKOUT, FORCED_B, FORCED_A, MANUAL_B, MANUAL_A = range(6)
+AIS, LOP, UNEQ, TIM, PLM, EXC, DEG, RDI = (1 << b for b in (7, 6, 5, 4, 3, 2, 1, 0))
+
+
+def addr_word(pos, enable=1):
+    slot, rest = divmod(pos, 63)
+    k, rest = divmod(rest, 21)
+    l, m = divmod(rest, 3)
+    return (enable << 31) | (slot << 8) | ((k + 1) << 5) | ((l + 1) << 2) | (m + 1)
+
+
+def pack_req(valid=1, write=0, tbl=0, index=0, wdata=0):
+    return (valid << 53) | (write << 52) | (tbl << 48) | (index << 32) | wdata
+
+
+def pack_cfg(holdoff=0, wtr=0, revertive=0, sd_enable=0, tim_sf=0):
+    return (holdoff << 19) | (wtr << 3) | (revertive << 2) | (sd_enable << 1) | tim_sf
+
+
+class TableModel:
+    """Shadow and active copies of the per-E1 table and the add inverse table."""
+
+    def __init__(self):
+        self.shadow = {e: [(1, e), (1, e), (1, e)] for e in range(E1S)}
+        self.inverse = {e: e for e in range(E1S)}
+        self.active_inverse = dict(self.inverse)
+        self.active_drop = copy.deepcopy(self.shadow)
+
+    def write(self, e1, word, enable, pos):
+        """Returns True when the write is accepted."""
+        if word == 0:
+            owner = self.inverse.get(pos)
+            if enable and owner is not None and owner != e1:
+                return False
+            old_en, old_pos = self.shadow[e1][0]
+            if old_en and self.inverse.get(old_pos) == e1:
+                del self.inverse[old_pos]
+            if enable:
+                self.inverse[pos] = e1
+        self.shadow[e1][word] = (enable, pos)
+        return True
+
+    def flip_inverse(self):
+        self.active_inverse = dict(self.inverse)
+
+    def flip_drop(self):
+        self.active_drop = copy.deepcopy(self.shadow)
+
+
+class Bench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.model = TableModel()
+
+    async def start(self):
+        d = self.dut
+        for name in ("commit", "reg_req", "add_req", "sts_we", "sts_copy", "sts_pos", "sts_value",
+                     "probe_e1"):
+            getattr(d, name).value = 0
+        d.cfg.value = pack_cfg()
+        d.rst_n.value = 0
+        await Timer(1, unit="ns")
+        cocotb.start_soon(Clock(d.clk, 10, unit="ns").start())
+        await ClockCycles(d.clk, 3)
+        for copy_index in (0, 1):
+            for pos in range(E1S):
+                await self.status(copy_index, pos, 0)
+        d.rst_n.value = 1
+
+    async def status(self, copy_index, pos, value):
+        d = self.dut
+        d.sts_we.value = 1
+        d.sts_copy.value = copy_index
+        d.sts_pos.value = pos
+        d.sts_value.value = value
+        await RisingEdge(d.clk)
+        d.sts_we.value = 0
+
+    async def access(self, tbl, index, write=0, wdata=0, limit=100000):
+        d = self.dut
+        d.reg_req.value = pack_req(1, write, tbl, index, wdata)
+        waited = 0
+        while True:
+            await RisingEdge(d.clk)
+            await ReadOnly()
+            rsp = int(d.reg_rsp.value)
+            waited += 1
+            if (rsp >> 33) & 1:
+                break
+            assert waited < limit, "table access never answered"
+        await RisingEdge(d.clk)
+        d.reg_req.value = 0
+        return (rsp >> 32) & 1, rsp & 0xFFFFFFFF, waited
+
+    async def write_addr(self, e1, word, pos, enable=1):
+        err, _, _ = await self.access(TBL_VC12_XC, e1 * 4 + word, 1, addr_word(pos, enable))
+        accepted = self.model.write(e1, word, enable, pos)
+        assert err == (0 if accepted else 1), f"E1 {e1} word {word} -> {pos}: err {err}, model {accepted}"
+        return accepted
+
+    async def wait_for(self, name):
+        d = self.dut
+        while True:
+            await RisingEdge(d.clk)
+            await ReadOnly()
+            if int(getattr(d, name).value):
+                return
+
+    async def lookups(self, positions, expect):
+        """Back-to-back lookups; expect(pos, presented_after_add_fs) gives the E1 or None."""
+        d = self.dut
+        pending = []
+        seen_fs = False
+        for pos in list(positions) + [None, None]:
+            await RisingEdge(d.clk)
+            d.add_req.value = ((1 << E1_W) | pos) if pos is not None else 0
+            await ReadOnly()
+            if len(pending) == 2:
+                want_pos, after = pending.pop(0)
+                if want_pos is not None:
+                    rsp = int(d.add_rsp.value)
+                    equipped, e1 = rsp >> E1_W, rsp & ((1 << E1_W) - 1)
+                    want = expect(want_pos, after)
+                    assert equipped == (want is not None), \
+                        f"lookup {want_pos}: equipped {equipped}, want {want}"
+                    if want is not None:
+                        assert e1 == want, f"lookup {want_pos}: E1 {e1}, want {want}"
+            fs_now = int(d.add_fs.value)
+            pending.append((pos, seen_fs))
+            seen_fs = seen_fs or bool(fs_now)
+        await RisingEdge(d.clk)
+        d.add_req.value = 0
+        return seen_fs
+
+    async def probe(self, e1):
+        d = self.dut
+        d.probe_e1.value = e1
+        await ReadOnly()
+        result = (int(d.probe_sel_b.value), int(d.probe_squelch.value), int(d.probe_pos_a.value),
+                  int(d.probe_pos_b.value), int(d.probe_switches.value))
+        await RisingEdge(d.clk)
+        return result
+
+    async def frames(self, count):
+        await cycles(self.dut, int(count * FRAME))
+
+
+async def cycles(dut, count):
+    """Long waits on a timer, ending just after a rising edge."""
+    if count > 1:
+        await Timer((count - 1) * 10, unit="ns")
+    await RisingEdge(dut.clk)
+
+
+async def commit_and_wait(b):
+    d = b.dut
+    d.commit.value = 1
+    await RisingEdge(d.clk)
+    d.commit.value = 0
+    while True:
+        await RisingEdge(d.clk)
+        await ReadOnly()
+        if not int(d.busy.value):
+            break
+    await RisingEdge(d.clk)
+
+
+async def settle(b, frames=0.1):
+    await b.frames(frames)
+    await ClockCycles(b.dut.clk, 2 * E1S + 20)
+
+
+@cocotb.test()
+async def vc12_xc_tables(dut):
+    b = Bench(dut)
+    await b.start()
+    m = b.model
+
+    # an access in the first cycle after reset waits for the identity sweep
+    err, value, waited = await b.access(TBL_VC12_XC, 5 * 4 + 0)
+    assert err == 0 and waited >= E1S, f"first access answered after {waited} cycles"
+    assert value == addr_word(5), f"reset add word {value:08x}"
+    for e in (0, E1S // 2, E1S - 1):
+        for word in (0, 1, 2):
+            err, value, _ = await b.access(TBL_VC12_XC, e * 4 + word)
+            assert err == 0 and value == addr_word(e), f"reset word {word} of E1 {e}: {value:08x}"
+        err, value, _ = await b.access(TBL_VC12_XC, e * 4 + 3)
+        assert value == (1 << 31) | e, f"reset inverse entry {e}: {value:08x}"
+    await b.lookups(range(E1S), lambda pos, after: m.active_inverse.get(pos))
+
+    # refusals
+    assert (await b.access(TBL_VC12_XC, E1S * 4))[0] == 1
+    assert (await b.access(TBL_VC12_XC, 3 * 4 + 3, 1, 0))[0] == 1
+    assert (await b.access(TBL_VC12_XC, 3 * 4 + 1, 1, (1 << 31) | (1 << 5) | (1 << 2)))[0] == 1
+    assert (await b.access(TBL_VC12_XC, 3 * 4 + 1, 1, (1 << 31) | (N << 8) | 0x25))[0] == 1
+    assert (await b.access(TBL_SNCP_CMD, 3, 1, 6))[0] == 1
+    assert (await b.access(TBL_SNCP_CMD, E1S, 1, 0))[0] == 1
+    assert (await b.access(TBL_J2_TX, 0))[0] == 1
+
+    # the same add address twice in one frame: the second owner is refused
+    await b.write_addr(20, 0, 20, enable=0)
+    assert await b.write_addr(10, 0, 20)
+    assert not await b.write_addr(11, 0, 20)
+    assert await b.write_addr(10, 0, 20)
+    assert not await b.write_addr(12, 0, 13)
+
+    # a direct swap is refused, the three-step swap goes through in the same frame
+    assert not await b.write_addr(1, 0, 2)
+    await b.write_addr(2, 0, 2, enable=0)
+    assert await b.write_addr(1, 0, 2)
+    assert await b.write_addr(2, 0, 1)
+    for e in (1, 2, 10, 20):
+        err, value, _ = await b.access(TBL_VC12_XC, e * 4)
+        en, pos = m.shadow[e][0]
+        assert value == addr_word(pos, en), f"shadow add word of E1 {e}: {value:08x}"
+    for pos in (1, 2, 10, 20):
+        err, value, _ = await b.access(TBL_VC12_XC, pos * 4 + 3)
+        owner = m.inverse.get(pos)
+        want = 0 if owner is None else (1 << 31) | owner
+        assert value == want, f"shadow inverse entry {pos}: {value:08x} != {want:08x}"
+
+    # drop side change for the same commit
+    await b.write_addr(5, 1, 40)
+    await b.write_addr(6, 2, 41)
+
+    # nothing is live before the commit
+    await b.lookups(range(E1S), lambda pos, after: m.active_inverse.get(pos))
+
+    # commit just after an add frame start so the flip is a frame away
+    await b.wait_for("add_fs")
+    await RisingEdge(dut.clk)
+    dut.commit.value = 1
+    await RisingEdge(dut.clk)
+    dut.commit.value = 0
+    await ReadOnly()
+    assert int(dut.busy.value) == 1
+    old_inverse = dict(m.active_inverse)
+    m.flip_inverse()
+    new_inverse = dict(m.active_inverse)
+
+    # lookups across the add frame start see the old map before it and the new map after it
+    await cycles(dut, FRAME - 3 * E1S - 40)
+    seen = await b.lookups([p % E1S for p in range(3 * E1S + 80)],
+                           lambda pos, after: (new_inverse if after else old_inverse).get(pos))
+    assert seen, "no add frame start during the lookup window"
+
+    # a write after the commit waits for the flips and the copy-back, and stays in the shadow bank
+    err, _, waited = await b.access(TBL_VC12_XC, 30 * 4 + 0, 1, addr_word(30, 0))
+    assert err == 0 and waited > E1S, f"write after commit answered after {waited} cycles"
+    m.write(30, 0, 0, 30)
+    m.flip_drop()
+    await RisingEdge(dut.clk)
+    await b.lookups(range(E1S), lambda pos, after: new_inverse.get(pos))
+    err, value, _ = await b.access(TBL_VC12_XC, 30 * 4 + 3)
+    assert value == 0, "held write missing from the shadow inverse bank"
+
+    # drop change is visible on the selector output
+    await ClockCycles(dut.clk, 2 * E1S)
+    _, _, pos_a, _, _ = await b.probe(5)
+    _, _, _, pos_b, _ = await b.probe(6)
+    assert pos_a == 40 and pos_b == 41, f"drop addresses {pos_a} {pos_b}"
+    assert int(dut.sel_errors.value) == 0, "selector output not aligned with the egress rotation"
+
+    # a second commit brings the held write live
+    await commit_and_wait(b)
+    m.flip_inverse()
+    await b.lookups(range(E1S), lambda pos, after: m.active_inverse.get(pos))
+
+    # mid-traffic reset returns the identity map
+    await ClockCycles(dut.clk, 100)
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 3)
+    dut.rst_n.value = 1
+    err, value, waited = await b.access(TBL_VC12_XC, 1 * 4)
+    assert err == 0 and value == addr_word(1) and waited >= E1S
+    b.model = TableModel()
+    await b.lookups(range(E1S), lambda pos, after: b.model.active_inverse.get(pos))
+
+
+@cocotb.test()
+async def sncp_selector(dut):
+    b = Bench(dut)
+    await b.start()
+    await ClockCycles(dut.clk, 2 * E1S)
+    e = 3
+    sel_b, squelch, pos_a, pos_b, switches = await b.probe(e)
+    assert (sel_b, squelch, pos_a, pos_b) == (0, 0, e, e), "clean start not on copy A"
+
+    # SF on A moves the E1 to B at its next evaluation, non-revertive stays on B
+    await b.status(0, e, AIS)
+    await ClockCycles(dut.clk, E1S + 20)
+    sel_b, squelch, _, _, switches = await b.probe(e)
+    assert sel_b == 1 and squelch == 0 and switches == 1, "no switch within one rotation of SF"
+    await b.status(0, e, 0)
+    await settle(b, 2)
+    assert (await b.probe(e))[0] == 1, "non-revertive selector left copy B"
+
+    # SF on B returns to a clean A, both copies failed squelch on A
+    await b.status(1, e, LOP)
+    await settle(b)
+    sel_b, squelch, _, _, _ = await b.probe(e)
+    assert sel_b == 0 and squelch == 0, "SF on B must return to a clean A"
+    await b.status(0, e, UNEQ)
+    await settle(b)
+    sel_b, squelch, _, _, _ = await b.probe(e)
+    assert sel_b == 0 and squelch == 1, "both copies failed must squelch on A"
+    await b.status(0, e, 0)
+    await b.status(1, e, 0)
+
+    # revertive with wait-to-restore of 3 frames
+    dut.cfg.value = pack_cfg(wtr=3, revertive=1)
+    e = 4
+    await b.status(0, e, AIS)
+    await settle(b)
+    assert (await b.probe(e))[0] == 1
+    await b.status(0, e, 0)
+    await settle(b, 1.2)
+    assert (await b.probe(e))[0] == 1, "reverted before the wait-to-restore expired"
+    await settle(b, 2.5)
+    sel_b, _, _, _, switches = await b.probe(e)
+    assert sel_b == 0 and switches == 2, "did not revert after the wait-to-restore"
+
+    # a clear command during wait-to-restore reverts at once
+    e = 8
+    dut.cfg.value = pack_cfg(wtr=200, revertive=1)
+    await b.status(0, e, AIS)
+    await settle(b)
+    await b.status(0, e, 0)
+    await settle(b, 1)
+    assert (await b.probe(e))[0] == 1
+    err, value, _ = await b.access(TBL_SNCP_CMD, e)
+    assert (value >> 9) & 1 == 1, f"wait-to-restore not shown in the readback {value:08x}"
+    assert (await b.access(TBL_SNCP_CMD, e, 1, CLEAR))[0] == 0
+    await settle(b)
+    assert (await b.probe(e))[0] == 0, "clear did not cancel the wait-to-restore"
+
+    # hold-off of 2 frames: a short defect is ignored, a long one switches late
+    dut.cfg.value = pack_cfg(holdoff=2)
+    e = 6
+    await b.status(0, e, AIS)
+    await b.frames(0.9)
+    await b.status(0, e, 0)
+    await settle(b, 2)
+    sel_b, _, _, _, switches = await b.probe(e)
+    assert sel_b == 0 and switches == 0, "switched on a defect shorter than the hold-off"
+    await b.status(0, e, LOP)
+    await b.frames(0.9)
+    assert (await b.probe(e))[0] == 0, "switched before the hold-off expired"
+    await settle(b, 1.3)
+    assert (await b.probe(e))[0] == 1, "no switch after the hold-off"
+    await b.status(0, e, 0)
+    dut.cfg.value = pack_cfg()
+
+    # commands: forced, SF on B over forced, lockout, manual
+    e = 7
+    assert (await b.access(TBL_SNCP_CMD, e, 1, FORCED_B))[0] == 0
+    await settle(b)
+    assert (await b.probe(e))[0] == 1, "forced switch to B ignored"
+    err, value, _ = await b.access(TBL_SNCP_CMD, e)
+    assert value & 7 == FORCED_B and (value >> 8) & 1 == 1, f"command readback {value:08x}"
+    await b.status(1, e, AIS)
+    await settle(b)
+    assert (await b.probe(e))[0] == 0, "SF on B must override a forced switch"
+    err, value, _ = await b.access(TBL_SNCP_CMD, e)
+    assert (value >> 14) & 1 == 1, f"SF on B not shown in the readback {value:08x}"
+    await b.status(1, e, 0)
+    await settle(b)
+    assert (await b.probe(e))[0] == 1
+    assert (await b.access(TBL_SNCP_CMD, e, 1, LOCKOUT))[0] == 0
+    await b.status(0, e, AIS)
+    await settle(b)
+    sel_b, squelch, _, _, _ = await b.probe(e)
+    assert sel_b == 0 and squelch == 1, "lockout must hold copy A"
+    assert (await b.access(TBL_SNCP_CMD, e, 1, MANUAL_A))[0] == 0
+    await settle(b)
+    assert (await b.probe(e))[0] == 1, "SF on A must override a manual switch"
+    await b.status(0, e, 0)
+    await settle(b)
+    assert (await b.probe(e))[0] == 0, "manual switch to A not taken"
+    assert (await b.access(TBL_SNCP_CMD, e, 1, MANUAL_B))[0] == 0
+    await settle(b)
+    assert (await b.probe(e))[0] == 1, "manual switch to B not taken"
+    assert (await b.access(TBL_SNCP_CMD, e, 1, FORCED_A))[0] == 0
+    await settle(b)
+    assert (await b.probe(e))[0] == 0, "forced switch to A not taken"
+    assert (await b.access(TBL_SNCP_CMD, e, 1, CLEAR))[0] == 0
+
+    # SD and TIM only count when enabled
+    e = 9
+    await b.status(0, e, EXC)
+    await settle(b)
+    assert (await b.probe(e))[0] == 0, "SD switched while disabled"
+    dut.cfg.value = pack_cfg(sd_enable=1)
+    await settle(b)
+    assert (await b.probe(e))[0] == 1, "SD on A did not switch"
+    await b.status(1, e, EXC | DEG)
+    await settle(b)
+    assert (await b.probe(e))[0] == 1, "SD on both copies must keep the selection"
+    await b.status(0, e, 0)
+    await settle(b)
+    assert (await b.probe(e))[0] == 0, "SD on B only must select A"
+    await b.status(1, e, 0)
+    e = 11
+    await b.status(0, e, TIM)
+    await settle(b)
+    assert (await b.probe(e))[0] == 0, "TIM switched while not SF"
+    dut.cfg.value = pack_cfg(tim_sf=1)
+    await settle(b)
+    assert (await b.probe(e))[0] == 1, "TIM did not switch with tim_sf"
+    await b.status(0, e, 0)
+    dut.cfg.value = pack_cfg()
+
+    # a disabled drop counts as failed, both disabled squelch
+    e = 12
+    await b.write_addr(e, 1, e, enable=0)
+    await commit_and_wait(b)
+    await settle(b)
+    sel_b, squelch, _, _, _ = await b.probe(e)
+    assert sel_b == 1 and squelch == 0, "disabled copy A not bypassed"
+    await b.write_addr(e, 2, e, enable=0)
+    await commit_and_wait(b)
+    await settle(b)
+    assert (await b.probe(e))[1] == 1, "E1 without any drop not squelched"
+    assert int(dut.sel_errors.value) == 0
+
+
+def run(n, seed):
+    import cpd_sim
+    sources = cpd_sim.rtl_files("vc12xc") + [HERE / "cpd_vc12_xc_tb.sv"]
+    cpd_sim.run("cpd_vc12_xc_tb", sources, "test_vc12_xc", f"vc12_xc_n{n}", n=n, seed=seed, test_dir=HERE)
+
+
+def test_vc12_xc_n1():
+    run(1, 3)
+
+
+def test_vc12_xc_n16():
+    run(16, 4)

@@ -517,12 +517,19 @@ module cpd_rx_framer
   );
   a_in_frame_is_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) !oof_o |-> fw_valid);
+  logic valid_seen;
+  col_t col_seen;
+
+  always_ff @(posedge clk) begin
+    valid_seen <= beat_o.valid;
+    col_seen   <= beat_o.pos.col;
+  end
+
   a_positions_advance :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_o.valid && $past(
-      beat_o.valid
-  ) && (beat_o.pos.col != '0) |-> beat_o.pos.col == $past(
-      beat_o.pos.col
-  ) + 1'b1);
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    beat_o.valid && valid_seen && (beat_o.pos.col != '0) |-> beat_o.pos.col == col_seen + 1'b1
+  );
   for (genvar k = 0; k < int'(OFFSETS); k++) begin : g_unique
     logic [$clog2(CANDS+1)-1:0] seen_count;
     always_comb begin

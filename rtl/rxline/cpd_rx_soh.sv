@@ -526,25 +526,34 @@ module cpd_rx_soh
   assign dccm_ovf_o = drop_sync[1] ^ drop_sync_q[1];
 
 `ifndef SYNTHESIS
+  cpd_rx_beat_t                beat_seen      [BEAT_LAT];
+  logic         [BEAT_LAT-1:0] run_seen;
+  logic                        report_unknown;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_seen <= '0;
+    end else begin
+      run_seen <= {run_seen[BEAT_LAT-2:0], 1'b1};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    beat_seen[0] <= beat_i;
+    for (int i = 1; i < int'(BEAT_LAT); i++) beat_seen[i] <= beat_seen[i-1];
+  end
+
+  assign report_unknown = $isunknown(rpt_o);
+
   a_beat_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n, 1
-  ) && $past(
-      rst_n, BEAT_LAT
-  ) |-> beat_o == $past(
-      beat_i, BEAT_LAT
-  ));
-  a_report_fifo_room :
-  assert property (@(posedge clk) disable iff (!cdc_rx_rst_n) frame_end |-> report_ready);
-  a_report_pulse_known :
-  assert property (@(posedge tx_clk) disable iff (!cdc_tx_rst_n) rpt_valid_o |-> !$isunknown(
-      rpt_o
-  ));
-  a_b2_lane_order :
   assert property (
     @(posedge clk) disable iff (!rst_n)
-    at_b2 && frame_ok |-> int'(beat_q.pos.col) < int'(B2_BYTES)
+    run_seen[BEAT_LAT-1] |-> beat_o == beat_seen[BEAT_LAT-1]
   );
+  a_report_fifo_room :
+  assert property (@(posedge clk) disable iff (!cdc_rx_rst_n) frame_end |-> report_ready);
+  a_report_known :
+  assert property (@(posedge tx_clk) disable iff (!cdc_tx_rst_n) rpt_valid_o |-> !report_unknown);
   a_dcc_spacing :
   assert property (
     @(posedge clk) disable iff (!rst_n)

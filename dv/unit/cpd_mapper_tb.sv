@@ -1,77 +1,80 @@
 module cpd_mapper_tb
   import cpd_pkg::*;
 (
-  input  logic                              clk,
-  input  logic                              rst_n,
-  input  logic [$bits(cpd_tx_time_t)-1:0]   tm_bits,
-  input  logic [E1_W+1+8+STAMP_W-1:0]       ing_bits,
-  input  logic [7:0]                        loss_visits,
-  input  logic [E1S-1:0]                    equip,
-  input  logic [E1S-1:0][7:0]               bip_a,
-  input  logic [E1S-1:0][7:0]               bip_b,
-  input  logic [E1S-1:0]                    rdi_a,
-  input  logic [E1S-1:0]                    rfi_a,
-  input  logic [E1S-1:0]                    rdi_b,
-  input  logic [E1S-1:0]                    rfi_b,
-  input  logic [E1S-1:0]                    sel_b,
-  input  logic [$bits(cpd_reg_req_t)-1:0]   req_bits,
-  input  logic                              commit,
-  output logic [$bits(cpd_tx_beat_t)-1:0]   beat_bits,
-  output logic [$bits(cpd_reg_rsp_t)-1:0]   rsp_bits,
-  output logic                              seq_err,
-  output logic                              slip,
-  output logic                              commit_busy,
-  output logic                              add_fs
+    input  logic                                                        clk,
+    input  logic                                                        rst_n,
+    input  logic [      $bits(cpd_tx_time_t)+E1_W+1+8+STAMP_W-1:0]      in_bits,
+    input  logic [                                            7:0]      loss_visits,
+    input  logic [                                        E1S-1:0]      equip,
+    input  logic [                                        E1S-1:0][7:0] bip_a,
+    input  logic [                                        E1S-1:0][7:0] bip_b,
+    input  logic [                                        E1S-1:0]      rdi_a,
+    input  logic [                                        E1S-1:0]      rfi_a,
+    input  logic [                                        E1S-1:0]      rdi_b,
+    input  logic [                                        E1S-1:0]      rfi_b,
+    input  logic [                                        E1S-1:0]      sel_b,
+    input  logic [                       $bits(cpd_reg_req_t)-1:0]      req_bits,
+    input  logic                                                        commit,
+    output logic [$bits(cpd_tx_beat_t)+$bits(cpd_reg_rsp_t)+3-1:0]      out_bits
 );
 
-  cpd_tx_time_t        tm;
-  cpd_add_lookup_req_t add_req;
-  cpd_add_lookup_rsp_t add_rsp;
-  tpos_t               pub_a_addr;
-  tpos_t               pub_b_addr;
-  cpd_lo_pub_t         pub_a;
-  cpd_lo_pub_t         pub_b;
-  cpd_sncp_sel_t       sncp_sel;
-  cpd_reg_req_t        reg_req;
-  cpd_reg_rsp_t        reg_rsp;
-  cpd_tx_beat_t        beat;
-  cpd_cfg_mapper_t     cfg;
+  localparam int unsigned ING_W = E1_W + 1 + 8 + STAMP_W;
 
-  assign tm        = cpd_tx_time_t'(tm_bits);
-  assign reg_req   = cpd_reg_req_t'(req_bits);
-  assign beat_bits = beat;
-  assign rsp_bits  = reg_rsp;
+  logic                [ING_W-1:0] ing_bits;
+  logic                            seq_err;
+  logic                            slip;
+  logic                            commit_busy;
+  logic                            add_fs;
+
+  cpd_tx_time_t                    tm;
+  cpd_add_lookup_req_t             add_req;
+  cpd_add_lookup_rsp_t             add_rsp;
+  tpos_t                           pub_a_addr;
+  tpos_t                           pub_b_addr;
+  cpd_lo_pub_t                     pub_a;
+  cpd_lo_pub_t                     pub_b;
+  cpd_sncp_sel_t                   sncp_sel;
+  cpd_reg_req_t                    reg_req;
+  cpd_reg_rsp_t                    reg_rsp;
+  cpd_tx_beat_t                    beat;
+  cpd_cfg_mapper_t                 cfg;
+
+  // one packed word each way keeps the testbench to one access per cycle
+  assign tm              = cpd_tx_time_t'(in_bits[ING_W+:$bits(cpd_tx_time_t)]);
+  assign ing_bits        = in_bits[ING_W-1:0];
+  assign reg_req         = cpd_reg_req_t'(req_bits);
+  assign out_bits        = {beat, reg_rsp, seq_err, slip, commit_busy};
   assign cfg.loss_visits = loss_visits;
 
   cpd_mapper u_dut (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .cfg_i        (cfg),
-    .tm_i         (tm),
-    .trib_slot_i  (ing_bits[E1_W+1+8+STAMP_W-1-:E1_W]),
-    .trib_valid_i (ing_bits[8+STAMP_W]),
-    .trib_data_i  (ing_bits[STAMP_W+:8]),
-    .trib_stamp_i (ing_bits[STAMP_W-1:0]),
-    .add_fs_o     (add_fs),
-    .add_req_o    (add_req),
-    .add_rsp_i    (add_rsp),
-    .pub_a_addr_o (pub_a_addr),
-    .pub_a_i      (pub_a),
-    .pub_b_addr_o (pub_b_addr),
-    .pub_b_i      (pub_b),
-    .sncp_sel_i   (sncp_sel),
-    .commit_i     (commit),
-    .commit_busy_o(commit_busy),
-    .reg_req_i    (reg_req),
-    .reg_rsp_o    (reg_rsp),
-    .beat_o       (beat),
-    .seq_err_o    (seq_err),
-    .slip_o       (slip)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_i        (cfg),
+      .tm_i         (tm),
+      .trib_slot_i  (ing_bits[E1_W+1+8+STAMP_W-1-:E1_W]),
+      .trib_valid_i (ing_bits[8+STAMP_W]),
+      .trib_data_i  (ing_bits[STAMP_W+:8]),
+      .trib_stamp_i (ing_bits[STAMP_W-1:0]),
+      .add_fs_o     (add_fs),
+      .add_req_o    (add_req),
+      .add_rsp_i    (add_rsp),
+      .pub_a_addr_o (pub_a_addr),
+      .pub_a_i      (pub_a),
+      .pub_b_addr_o (pub_b_addr),
+      .pub_b_i      (pub_b),
+      .sncp_sel_i   (sncp_sel),
+      .commit_i     (commit),
+      .commit_busy_o(commit_busy),
+      .reg_req_i    (reg_req),
+      .reg_rsp_o    (reg_rsp),
+      .beat_o       (beat),
+      .seq_err_o    (seq_err),
+      .slip_o       (slip)
   );
 
   // identity add table, equipped positions taken at the mapper's own frame start
-  logic [E1S-1:0]      equip_active;
-  cpd_add_lookup_req_t req_q;
+  logic                [E1S-1:0] equip_active;
+  cpd_add_lookup_req_t           req_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

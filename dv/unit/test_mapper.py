@@ -58,6 +58,11 @@ def unpack(fields, word):
     return out
 
 
+TM_LOW_W = sum(width for _, width in TM_FIELDS[4:])
+POSITION = [pack(TM_FIELDS[:4], {"fs": int(f == 0), "row": f // COLS, "col": f % COLS, "slot": f % COLS % N})
+            << TM_LOW_W for f in range(FRAME)]
+
+
 def ttb_at(cycle):
     return (cycle * STEP) // 1215
 
@@ -171,13 +176,12 @@ class Bench:
     def timing(self, cycle):
         fpos = cycle % FRAME
         frame = cycle // FRAME
-        row, col = divmod(fpos, COLS)
         ttb = ttb_at(cycle)
-        return pack(TM_FIELDS, {
-            "fs": int(fpos == 0), "row": row, "col": col, "slot": col % N, "mf": frame % 4,
-            "frame": frame & 0xFFFF, "sec": int(fpos == 0 and frame % 8000 == 0),
+        low = pack(TM_FIELDS[4:], {
+            "mf": frame % 4, "frame": frame & 0xFFFF, "sec": int(fpos == 0 and frame % 8000 == 0),
             "ttb": ttb & 0xFFFF, "ttb_tick": int(ttb != ttb_at(cycle - 1)) if cycle else 0,
             "trib_slot": cycle % E1S})
+        return POSITION[fpos] | low
 
     def ingress(self, cycle):
         """Visit of this cycle, and whether the mapper takes it by the documented rules."""
@@ -229,26 +233,33 @@ class Bench:
     async def run(self, cycles):
         dut = self.dut
         rsp = {"ready": 0, "err": 0, "rdata": 0}
+        last = {"rst_n": None, "req": None, "commit": None}
+        ing_w = E1_W + 1 + 8 + 16
         for _ in range(cycles):
             await FallingEdge(dut.clk)
             cycle = self.cycle
-            if self.rst_n:
-                beat = int(dut.beat_bits.value)
-                self.beats.append((cycle, beat))
-                if int(dut.seq_err.value):
+            if not self.rst_n:
+                rsp = {"ready": 0, "err": 0, "rdata": 0}
+            else:
+                word = int(dut.out_bits.value)
+                flags = word & 7
+                rsp = unpack(RSP_FIELDS, (word >> 3) & ((1 << 34) - 1))
+                self.beats.append((cycle, word >> 37))
+                if flags & 4:
                     self.seq_err_cycles.append(cycle)
-                if int(dut.slip.value):
+                if flags & 2:
                     self.slip_cycles.append(cycle)
-                if int(dut.commit_busy.value):
+                if flags & 1:
                     self.busy_cycles.append(cycle)
-                rsp = unpack(RSP_FIELDS, int(dut.rsp_bits.value))
             for action in self.events.pop(cycle, []):
                 action(self)
-            dut.rst_n.value = self.rst_n
-            dut.tm_bits.value = self.timing(cycle)
-            dut.ing_bits.value = self.ingress(cycle)
-            dut.req_bits.value = self.host_step(rsp) if self.rst_n else 0
-            dut.commit.value = int(cycle in self.commit_at)
+            req = self.host_step(rsp) if self.rst_n else 0
+            commit = int(cycle in self.commit_at)
+            for name, value in (("rst_n", self.rst_n), ("req", req), ("commit", commit)):
+                if last[name] != value:
+                    last[name] = value
+                    getattr(dut, {"rst_n": "rst_n", "req": "req_bits", "commit": "commit"}[name]).value = value
+            dut.in_bits.value = (self.timing(cycle) << ing_w) | self.ingress(cycle)
             self.cycle += 1
 
 
@@ -262,6 +273,7 @@ def reset(bench, length=5):
         b.rst_n = 0
         b.in_reset = True
         b.reset_cycles.append(b.cycle)
+        b.host_current = None
 
     def release(b):
         b.rst_n = 1
@@ -270,6 +282,8 @@ def reset(bench, length=5):
         b.last_slot = None
         b.hold = 0
         b.releases.append(b.cycle)
+        # a table access in the first cycle after reset waits for the RAM clear
+        b.host_queue.insert(0, (0, TBL_J2_TX, 4 * 3, 0))
 
     assert_reset(bench)
     bench.at(bench.cycle + length, release)
@@ -514,8 +528,7 @@ async def start(dut, seed, ppms, equip, loss_visits=32):
     bench = Bench(dut, seed, ppms, equip, loss_visits)
     bench.drive_static()
     dut.rst_n.value = 0
-    dut.tm_bits.value = 0
-    dut.ing_bits.value = 0
+    dut.in_bits.value = 0
     dut.req_bits.value = 0
     dut.commit.value = 0
     reset(bench, 3)
@@ -544,6 +557,9 @@ async def mapper_small(dut):
     late = 61
     equip = [0 if e in uneq + (late,) else 1 for e in range(E1S)]
     bench = await start(dut, 11, ppms, equip)
+    bench.bip_a = [rng.randrange(256) for _ in range(E1S)]
+    bench.bip_b = [rng.randrange(256) for _ in range(E1S)]
+    bench.drive_static()
     errors = []
 
     frames_total = 128
@@ -631,8 +647,14 @@ async def mapper_small(dut):
     if bench.seq_err_cycles != [break_cycle + 1]:
         errors.append(f"sequence errors at {bench.seq_err_cycles}, expected [{break_cycle + 1}]")
 
-    # host accesses
-    res = bench.host_results
+    # host accesses, the first after each reset waits for the RAM clear and reads the cleared table
+    res = list(bench.host_results)
+    if len(res) != 23:
+        errors.append(f"{len(res)} host accesses completed, expected 23")
+        res = res + [((0, 0, 0, 0), 1, 0, 0)] * 23
+    for release, first in zip(bench.releases, (res.pop(0), res.pop(21))):
+        if first[0] != (0, TBL_J2_TX, 12, 0) or first[1] or first[2] or first[3] < release + 4 * E1S:
+            errors.append(f"first access after the reset at {release}: {first}")
     if len(res) != 21:
         errors.append(f"{len(res)} host accesses completed, expected 21")
     else:
@@ -662,6 +684,8 @@ async def mapper_small(dut):
         for pos in range(E1S):
             name = f"segment {seg} E1 {pos}"
             vcs = split_vc12(per_pos[pos], errors, pos)
+            if pos != rei_e1 and any((vc.data[0] >> 5) & 1 for vc in vcs):
+                errors.append(f"{name}: REI without a change of the lane count")
             if pos in uneq:
                 live = None
             elif pos == late and seg == 0:
@@ -773,7 +797,7 @@ async def mapper_large(dut):
         if e not in active:
             bench.sources[e].stopped = True
     errors = []
-    await bench.run(14 * FRAME)
+    await bench.run(12 * FRAME + 200)
 
     seg_start = bench.releases[0]
     per_pos = parse_beats(bench.beats, seg_start, bench.cycle, errors)

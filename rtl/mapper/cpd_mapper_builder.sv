@@ -424,23 +424,25 @@ module cpd_mapper_builder
       pub_a_addr_o <= '0;
       pub_b_addr_o <= '0;
     end else begin
-      s7           <= s6;
-      s7_kind      <= s6_kind;
-      s7_st        <= s6_st;
-      s7_eq        <= s6_eq;
-      s7_e1        <= s6_e1;
-      s7_new_path  <= s6_new_path;
-      s7_delta     <= s6_delta;
-      s7_under     <= s6_fill[RD_W-1] || (s6_fill < RD_W'(s6_need));
-      s7_over      <= s6_lag[WCNT_W-1];
-      s7_wcnt      <= ing_wcnt_i;
-      s7_loss      <= ing_loss_i;
-      s7_store     <= ing_store_i;
-      s7_j2        <= s6_j2;
-      s7_sel_b     <= s6_sel.sel_b;
-      s7_sel_pos   <= s6_sel.sel_b ? s6_sel.pos_b : s6_sel.pos_a;
-      pub_a_addr_o <= s6_sel.pos_a;
-      pub_b_addr_o <= s6_sel.pos_b;
+      s7          <= s6;
+      s7_kind     <= s6_kind;
+      s7_st       <= s6_st;
+      s7_eq       <= s6_eq;
+      s7_e1       <= s6_e1;
+      s7_new_path <= s6_new_path;
+      s7_delta    <= s6_delta;
+      s7_under    <= s6_fill[RD_W-1] || (s6_fill < RD_W'(s6_need));
+      s7_over     <= s6_lag[WCNT_W-1];
+      s7_wcnt     <= ing_wcnt_i;
+      s7_loss     <= ing_loss_i;
+      s7_store    <= ing_store_i;
+      s7_j2       <= s6_j2;
+      s7_sel_b    <= s6_sel.sel_b;
+      s7_sel_pos  <= s6_sel.sel_b ? s6_sel.pos_b : s6_sel.pos_a;
+      if (s6_eq) begin
+        pub_a_addr_o <= s6_sel.pos_a;
+        pub_b_addr_o <= s6_sel.pos_b;
+      end
     end
   end
 
@@ -584,7 +586,11 @@ module cpd_mapper_builder
     s8_rei       = 1'b0;
     s8_adv       = '0;
 
-    if (s8_new_path) s8_next.slips = '0;
+    // all ones is no valid position, so the next V5 reloads the last-seen count
+    if (s8_new_path) begin
+      s8_next.slips   = '0;
+      s8_next.rei_pos = '1;
+    end
     if (s8_slip) s8_next.slips = s8_next.slips + 1'b1;
     if (s8_eq && s8_kind != K_V5) s8_next.ais = s8_ais;
     if (s8_eq && (s8_kind == K_DATA || s8_kind == K_S1 || s8_kind == K_S2))

@@ -89,7 +89,7 @@ module cpd_mapper_ingress
     end
   end
 
-  // visit pipeline: v1 reads the state, v2 writes state, store word and publication
+  // visit pipeline, state read in v1 and written back with the store word in v2
   logic   v1_q;
   e1_t    v1_e1_q;
   logic   v1_byte_q;

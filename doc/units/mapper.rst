@@ -1,0 +1,283 @@
+Mapper
+======
+
+The mapper (``cpd_mapper``) takes the E1 bytes of the tributary ingress bus, maps each E1 asynchronously into
+a C-12, adds the VC-12 overhead and a fixed TU-12 pointer, and multiplexes the TU-12s through TUG-2 and TUG-3
+into the N add VC-4s. It runs on ``tx_clk``. Three parts share the work:
+
+* The ingress side (``cpd_mapper_ingress``) checks the slot sequence, writes each E1's store and owns the
+  ingress state RAM. It publishes the write count, the last stamp and the loss flag of every E1 in a RAM of
+  its own that the builder reads.
+* The builder (``cpd_mapper_builder``) follows the add timing, looks up the E1 of every TU-12 byte, decides
+  the justification, reads the store and writes the byte. Its per-position state is a separate RAM.
+* The tables (``cpd_mapper_tables``) hold the two-bank J2 trace table and the per-E1 status table.
+
+Every RAM has one writer and sees at most one read and one write per cycle. Where the builder reads an entry
+in the cycle the ingress side writes it, the registered write data stands in for the read.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``cfg_i``
+     - in
+     - ``cpd_cfg_mapper_t``
+     - Active configuration (``loss_visits``)
+   * - ``tm_i``
+     - in
+     - ``cpd_tx_time_t``
+     - Add timing (``tm_add``)
+   * - ``trib_slot_i``, ``trib_valid_i``, ``trib_data_i``, ``trib_stamp_i``
+     - in
+     - bus
+     - Tributary ingress visit
+   * - ``add_fs_o``
+     - out
+     - 1
+     - Frame start of the mapper's lookup stream, asserted with the lookups of row 0 column 0
+   * - ``add_req_o``, ``add_rsp_i``
+     - out, in
+     - lookup
+     - Add inverse table lookup, one per TU-12 byte, answered ``ADD_LOOKUP_LAT`` cycles later
+   * - ``pub_a_addr_o``, ``pub_a_i``, ``pub_b_addr_o``, ``pub_b_i``
+     - out, in
+     - ``tpos_t``, ``cpd_lo_pub_t``
+     - Published counts of the low-order lanes, one cycle after the address
+   * - ``sncp_sel_i``
+     - in
+     - ``cpd_sncp_sel_t``
+     - SNCP selection stream, used for the V5 REI, RDI and RFI source
+   * - ``commit_i``, ``commit_busy_o``
+     - in, out
+     - 1
+     - Table commit and busy
+   * - ``reg_req_i``, ``reg_rsp_o``
+     - in, out
+     - register port
+     - Tables ``TBL_J2_TX`` and ``TBL_MAPPER``
+   * - ``beat_o``
+     - out
+     - ``cpd_tx_beat_t``
+     - Add stream, ``tm_i.pos`` delayed exactly ``MAP_LAT`` cycles
+   * - ``seq_err_o``
+     - out
+     - 1
+     - Pulse on a tributary slot sequence break
+   * - ``slip_o``
+     - out
+     - 1
+     - Pulse on a counted store slip
+
+Add stream
+----------
+
+Each add VC-4 sits behind the fixed AU-4 pointer 522, so VC-4 column c, row r of slot s is line row r,
+column 9N + cN + s, and J1 is at row 0 of VC-4 column 0. The mapper drives zero on every SOH and pointer row
+byte and on the POH column, which the HO POH generator fills. Every payload byte has ``pl`` set and carries
+its VC-4 column and row in ``side.vc4_col`` and ``side.vc4_row``. ``side.mf_valid`` is set on payload bytes
+and ``side.mf`` equals ``tm_i.mf``. ``j1`` marks VC-4 column 0, row 0. ``side.au_ais``, ``side.squelch`` and
+``side.renew`` are zero.
+
+VC-4 columns 1 and 2 and the second column of each TUG-3 carry fixed stuff 0x00. The first column of each
+TUG-3 carries the null pointer indication of G.707 (H1* = 0x9B, H2* = 0xE0, the SS bits sent as 10) in rows
+0 and 1 and 0x00 in rows 2 to 8. The TU-12 columns follow the byte interleave of the column table
+``VC4_MAP``.
+
+TU-12 pointer
+-------------
+
+Every TU-12 carries the fixed pointer 105, so V5 is the byte after V1 and each VC-12 lies inside one TU-12
+multiframe. The VC-12 index of a TU-12 byte is ``mfi`` = 35 x ``mf`` + index - 1 for TU-12 frame indices 1 to
+35.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Byte
+     - Value
+   * - V1
+     - 0x68, or 0x98 (NDF 1001) in the first multiframe after the position became equipped
+   * - V2
+     - 0x69
+   * - V3, V4
+     - 0x00
+
+A position becomes equipped, and sends NDF, when the add table names an E1 for it where it named none or a
+different E1 before, and after reset. Unequipped positions carry the same valid pointer.
+
+VC-12 overhead
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``mfi``
+     - Content
+   * - 0
+     - V5: BIP-2 over the previous VC-12 (V5 included, V1 to V4 excluded), REI, RFI, signal label 010, RDI
+   * - 35
+     - J2 byte from ``TBL_J2_TX``
+   * - 70, 105
+     - N2 and K4, both 0x00
+   * - 1, 34, 69, 104, 139
+     - Fixed stuff 0x00
+   * - 36, 71
+     - C1 C2 followed by O and R bits, all 0
+   * - 106
+     - C1 C2, five R bits at 0, S1
+
+REI, RDI and RFI report the receive side of the same E1 through the lane that its SNCP selector currently
+selects. A private copy of the selection stream (``sel_b``, ``pos_a``, ``pos_b``, written every cycle from
+``sncp_sel_i``) gives the drop position, whose published entry is read from lane A or lane B. RDI and RFI are
+the published flags. The published BIP-2 count is a modulo-256 bit error count, so REI is 1 in a V5 when that
+count has changed since the previous V5 of the position, and the last-seen count is then updated. When the
+selected lane or drop position differs from the one of the previous V5, or the position is newly equipped,
+the last-seen count is reloaded and REI is 0, so a switch never shows as errors.
+
+Ingress and store
+-----------------
+
+The ingress bus must visit E1 (slot + 1) modulo 63N in the cycle after slot. A visit that breaks the
+sequence raises ``seq_err_o`` in the next cycle and is ignored, and the three visits after it are ignored
+too. The sequence is then taken up from the new value. A slot value of 63N or more is a break and is not
+taken as the new sequence. Holding off the three visits keeps a repeated E1 from meeting its own write in the
+state RAM pipeline.
+
+An ingress stamp is the TTB value, in sixteenths of a nominal UI, at which the first bit of the byte arrived
+on the E1's own clock, modulo 2^16. A byte is offered at a visit after its last bit has arrived, at most one
+byte per visit, bytes in order. Bit 7 is first in time.
+
+Each E1 has a store of 16 bytes in two 64-bit words, each word in a RAM of its own so that the builder reads
+all 16 bytes at once. Byte k of the E1 goes to byte k mod 16 of the store. The RAMs have no write mask, so
+the ingress side keeps the unfinished word in its state and rewrites the whole word with every byte. The
+bytes of the word that lie beyond the new byte are therefore overwritten, and a byte is safe only while it is
+no more than 8 bytes older than the first byte of the newest word. This limits the usable depth to 72 bits.
+
+Justification
+-------------
+
+The builder decides the two justification opportunities of a VC-12 at its V5 byte. For the E1 of the
+position it computes, in sixteenths of a UI, ::
+
+   fill = 128 (W - 1) + D - 16 R
+
+where W is the published write count in bytes, D = ``tm.ttb`` - stamp of the last byte (clamped to 0 to
+511), and R is the builder's read pointer in bits. The fill is therefore the number of bits that have arrived
+on the E1's clock and not yet been sent, at sub-bit resolution. With the centre C = 656 (41 bits) and
+e = fill - C:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - C1
+     - C2
+     - Data bits in the VC-12
+   * - e > 8
+     - 0
+     - 0
+     - 1025 (S1 and S2 carry data)
+   * - -8 <= e <= 8
+     - 1
+     - 0
+     - 1024 (S2 carries data)
+   * - e < -8
+     - 1
+     - 1
+     - 1023
+
+The centre holds for the V5 phase. While a block is read the visible fill dips by up to about 30 bits, so
+the store is re-centred only at V5: the read pointer is set to 41 bits behind the arrived bit count
+8 (W - 1) + round(D / 16), and the VC-12 is sent at the nominal rate. With offsets of up to 50 ppm the fill
+seen at the data reads stays between about 3 bits above the need of the byte and 1 byte inside the 72-bit
+limit.
+
+Loss, unequipped and slips
+--------------------------
+
+An E1 is declared lost after ``cfg_i.loss_visits`` consecutive visits without a byte. A value of 0 declares
+loss on every visit without a byte. Loss clears only after 8 bytes have arrived, so the store holds only
+fresh bytes when the builder re-centres on them. After reset every E1 starts lost. A VC-12 whose V5 sees
+loss carries all-ones in every data bit, C1 = 1, C2 = 0 (the nominal rate), and a valid V5 with signal label
+010. Loss that begins inside a VC-12 turns its remaining data bits to ones. The next V5 without loss
+re-centres the store.
+
+A position for which the add table names no E1 carries an unequipped TU-12: the valid pointer, V5 with
+signal label 000 and the BIP-2 of the previous VC-12, and zero in every other byte. A position that becomes
+equipped sends ones for the rest of the current VC-12 and re-centres at the next V5.
+
+The store is checked at every data read. An overflow (a needed byte already overwritten) is a slip: the rest
+of the VC-12 carries ones and the store is re-centred at the next V5. An underflow sends a byte of ones and
+keeps the read pointer, so no bit is repeated, and the data resumes when the bytes arrive. It counts as a
+slip once per underflow episode, except when the last byte is older than 24 UI (D >= 384), which means that
+the E1 has stopped and loss is about to be declared. Each slip pulses ``slip_o`` and increments the E1's slip
+count.
+
+Reset
+-----
+
+After reset the mapper clears its RAMs for 4 x 63N cycles. During that time it ignores ingress visits, holds
+every table access (``ready`` low) and sends every position unequipped. An access presented in the first
+cycle after reset completes when the clear has finished.
+
+Tables
+------
+
+``TBL_J2_TX`` (table 2) holds the 16-byte J2 trace of every E1 in two banks. Index 4e + w addresses word w
+(0 to 3) of E1 e, and bits 8b + 7 to 8b of the word hold trace byte 4w + b. The VC-12 of an E1 sends trace
+byte ``(tm.frame >> 2) mod 16`` in J2, as written, so the host supplies the frame start marker and CRC-7 in
+byte 0. Reads and writes reach the shadow bank. ``commit_i`` raises ``commit_busy_o``, the banks flip at the
+next frame start of the mapper's own stream, and the new active bank is then copied into the shadow, one
+word per cycle whenever the builder is not reading a trace. Every table access waits while busy. The reset
+value is 0. An index of 4 x 63N or more is refused.
+
+``TBL_MAPPER`` (table 11) is read only, index e = E1 number.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - loss
+     - Ingress loss, as seen at the last V5 of the E1's add position
+   * - 15:8
+     - slips
+     - Slip count modulo 256 since the E1 took its add position
+
+The entry is written at each V5 of the E1's add position, so an E1 without one keeps its last value. The
+reset value is 0. A write, or an index of 63N or more, is refused.
+
+Verification
+------------
+
+``dv/unit/test_mapper.py`` drives the mapper through ``dv/unit/cpd_mapper_tb.sv``, which answers the add
+lookup with an identity table whose equipped set is taken at ``add_fs_o``, returns lane counts from arrays
+and sends a selection stream with drop position equal to the E1 number. The test generates every E1 on its
+own clock, stamps each byte from its first bit time, parses ``beat_o`` with its own G.707 demapper and
+compares the demapped bits with the bytes that the mapper accepted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - Checks
+   * - ``test_mapper_small``
+     - N = 1, 128 frames
+     - 63 E1s at -200 to +200 ppm (stamps cross the 16-bit wrap 8 times), every bit of every E1 in order
+       from the first data VC-12, justification direction and rate, layout, labels, fixed stuff and NPI,
+       pointer and NDF, BIP-2, signal label, J2 through a commit, REI across a lane switch, RDI and RFI,
+       two unequipped positions and one equipped late, ingress loss with the status table, a slot break with
+       junk bytes on the ignored visits, refused and held table accesses, reset in mid-traffic
+   * - ``test_mapper_large``
+     - N = 16, 12 frames
+     - 5 E1s on slots 0, 1, 5 and 15 at up to 200 ppm bit-exact, two lost E1s with all-ones, unequipped
+       positions, pointer, NDF, BIP-2

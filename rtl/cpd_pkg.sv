@@ -295,6 +295,7 @@ package cpd_pkg;
     logic [7:0]         adj;
     logic               cls;
     logic [5:0]         since;
+    logic [15:0]        frame;
   } cpd_desync_pub_t;
 
   // per-E1 selection, from the SNCP selector to the desynchronizer

@@ -81,16 +81,22 @@ sees the entry as left by every beat presented at least 3 cycles before ``sel_i`
    * - ``since``
      - 6
      - Bytes written since the last restart, saturating at 63.
+   * - ``frame``
+     - 16
+     - ``tm_i.frame`` of the beat.
 
 For a beat with index j and TU-12 pointer p (both 0 to 139), let b be the 35-byte block of j and q = j - 35b.
 The nominal data bits of the multiframe up to and including byte j are
 ``Bc = 256 b + min(256, 8 max(0, q - 1))``. The V bytes lying between V5 and byte j number
 ``v = floor((p + j) / 35) - floor(p / 35)``, so byte j sits ``s = j + v`` TU-12 byte slots after V5. Then
 
-``R = 16 Bc - (((s + 1) * 1820) >> 4)``
+``R = 16 Bc - (((s + 1) * 1820) >> 4) + (((32 c - 50) * 455) >> 12)``
 
-which is the deviation of the cumulative bits from a line of 64/9 bits per slot. ``16 W - R`` therefore
-rises almost evenly through the multiframe. The constant 1820 is 1024/9 in units of 1/16.
+where ``c = min(32, max(0, (p mod 35) - 1))``. The first two terms are the deviation of the cumulative bits
+from a line of 64/9 bits per slot drawn from V5 (1820 is 1024/9 in units of 1/16). The third term removes the
+mean of that deviation over a multiframe, which depends on where the V bytes fall and so on the pointer (455 is
+4096/9). ``16 W - R`` therefore rises almost evenly through the multiframe, and its mean over a multiframe
+equals the mean of ``16 W`` at every pointer, so a TU-12 adjustment moves it by the same amount on average.
 
 ``cls`` is set on a beat with ``inc`` from p - 1 (modulo 140), the pointer before the increment, and on a beat
 with ``dec`` from p. It is 1 when that pointer modulo 35 lies between 1 and 32. Those are exactly the pointers
@@ -173,7 +179,7 @@ Constants
      - 256
      - Leak quantum, 1/16 UI
    * - ``KP_BASE``, ``KI_BASE``
-     - 7, 16
+     - 6, 15
      - Offsets added to the configured shifts
    * - ``EGRESS_LEAD``
      - 512
@@ -187,7 +193,10 @@ Visit inputs
 cycle in which ``sel_i`` carries the visit. The half-frame count is zero after reset and increments in every
 cycle in which ``tm_i.pos`` is row 0, column 0 or row 4, column 135 x N. ``y = sel_i.sel_b`` is the copy to
 read, and ``pos_y`` its position. The published entry of copy y is ``W_y``, ``R_y``, ``adj_y``, ``cls_y``
-and ``since_y``, and ``x``, ``pos_x``, ``W_x``, ``R_x`` are the same for the copy in ``lane``.
+and ``since_y``, and ``x``, ``pos_x``, ``W_x``, ``R_x`` are the same for the copy in ``lane``. ``since_y`` is
+taken as 0 when ``tm_i.frame`` in the cycle in which ``sel_i`` carries the visit is 2 or more (modulo 2^16)
+ahead of the entry's ``frame``. A copy in defect sends no beats, so its entry ages, and its bytes are not
+trusted before the destuffer has restarted on the first beat after the defect.
 
 A re-centre sets ``I = (W_y >> 3) - 13``, ``acc = 0``, ``seen = adj_y``, ``acq = acq_frames``, ``ais = 0``,
 ``lane = y`` and ``pos = pos_y``. It is allowed only when ``since_y`` >= 13. Where a step below asks for a
@@ -216,11 +225,12 @@ it continues at step 11 with the byte 0xFF. Otherwise it is a data visit:
    Then ``seen = adj_y``.
 6. Slip. ``avail = ((W_y >> 3) - I) mod 2^13``. If ``avail`` < 2 or ``avail`` > 24, ``slip_o`` pulses and a
    re-centre is asked for. If it is refused the visit becomes an AIS visit as above.
-7. Fill. ``fill = 16 ((W_y - 8 I) mod 2^16) + ((T[39:24] - t) mod 2^16)``, both terms signed.
+7. Fill. ``fill = ((16 W_y - R_y - 128 I) mod 2^20) + ((T[39:24] - t) mod 2^16)``, both terms signed. The
+   first term is the store fill corrected for the gap pattern of the last byte written.
 8. Error. ``e = ((fill - 2176) << 8) - acc`` and ``E = e << 16``, which is the error in TTB units with 24
    fractional bits. Both are exact.
-9. Loop filter. If ``acq`` is not 0 the shifts are ``kp = acq_kp_shift + 7`` and ``ki = acq_ki_shift + 16``,
-   otherwise ``kp = kp_shift + 7`` and ``ki = ki_shift + 16``. ``P = clamp(P - (E >> ki), P_MIN, P_MAX)``,
+9. Loop filter. If ``acq`` is not 0 the shifts are ``kp = acq_kp_shift + 6`` and ``ki = acq_ki_shift + 15``,
+   otherwise ``kp = kp_shift + 6`` and ``ki = ki_shift + 15``. ``P = clamp(P - (E >> ki), P_MIN, P_MAX)``,
    then ``Pe = clamp(P - (E >> kp), P_MIN, P_MAX)`` with the new ``P``.
 10. Leak. If the leak bit differs from ``lbit``: when ``acc`` >= 256, ``acc = acc - 256`` and ``T = T - 2^24``;
     when ``acc`` <= -256, ``acc = acc + 256`` and ``T = T + 2^24``.

@@ -14,8 +14,8 @@ P_MAX = 136 << 24
 CREDIT_64 = 29127
 CREDIT_66 = 30037
 LEAK_Q = 256
-KP_BASE = 7
-KI_BASE = 16
+KP_BASE = 6
+KI_BASE = 15
 EGRESS_LEAD = 512
 ACC_MIN = -(1 << 19)
 ACC_MAX = (1 << 19) - 1
@@ -42,7 +42,8 @@ def gap_correction(j, p):
     bc = 256 * b + min(256, 8 * max(0, q - 1))
     v = (p + j) // 35 - p // 35
     s = j + v
-    return 16 * bc - (((s + 1) * 1820) >> 4)
+    c = min(32, max(0, p % 35 - 1))
+    return 16 * bc - (((s + 1) * 1820) >> 4) + (((32 * c - 50) * 455) >> 12)
 
 
 def data_class(p):
@@ -54,7 +55,7 @@ class Destuffer:
 
     def __init__(self, positions):
         self.state = [None] * positions
-        self.pub = [dict(W=0, R=0, adj=0, cls=0, since=0) for _ in range(positions)]
+        self.pub = [dict(W=0, R=0, adj=0, cls=0, since=0, frame=0) for _ in range(positions)]
         self.store = [bytearray(32) for _ in range(positions)]
 
     def beat(self, pos, mfi, data, inc, dec, ptr, frame):
@@ -112,7 +113,7 @@ class Destuffer:
         st["exp"] = (mfi + 1) % 140
         st["frame"] = frame
         self.pub[pos] = dict(W=st["W"], R=gap_correction(mfi, ptr), adj=st["adj"], cls=st["cls"],
-                             since=st["since"])
+                             since=st["since"], frame=frame)
 
 
 class Egress:
@@ -122,12 +123,15 @@ class Egress:
         self.state = [dict(run=0) for _ in range(e1s)]
         self.slips = 0
 
-    def visit(self, e, sel, pub, store, t, fbit_now, lbit_now, cfg):
+    def visit(self, e, sel, pub, store, t, frame_now, lbit_now, cfg):
         pos_a, pos_b, sel_b, squelch = sel
         st = self.state[e]
         y = sel_b
         pos_y = pos_b if y else pos_a
-        py = pub[y][pos_y]
+        py = dict(pub[y][pos_y])
+        if ((frame_now - py["frame"]) & 0xFFFF) >= 2:
+            py["since"] = 0
+        fbit_now = frame_now & 1
 
         def recentre():
             if py["since"] < CENTRE_BYTES:
@@ -174,7 +178,7 @@ class Egress:
                 self.slips += 1
                 data_visit = recentre()
         if data_visit:
-            fill = 16 * signed(py["W"] - 8 * st["I"], 16) + signed((st["T"] >> 24) - t, 16)
+            fill = signed(16 * py["W"] - py["R"] - 128 * st["I"], 20) + signed((st["T"] >> 24) - t, 16)
             err = ((fill - FILL_CENTRE) << 8) - st["acc"]
             big = err << 16
             if st["acq"]:
@@ -226,6 +230,10 @@ def run_model(stim, sel, cfg, rst_n=None):
     out = []
     slips = []
     ready_at = None
+    lanes = [Destuffer(e1s), Destuffer(e1s)]
+    egress = Egress(e1s)
+    half = 0
+    pending = []
     for c in range(stim.cycles):
         if not rst_n[c]:
             lanes = [Destuffer(e1s), Destuffer(e1s)]
@@ -251,7 +259,7 @@ def run_model(stim, sel, cfg, rst_n=None):
             t = stim.ttb_int(c + VISIT_LAT - T_LAT)
             res, slip = egress.visit(e, (int(pa[c]), int(pb[c]), int(sb[c]), int(sq[c])),
                                      [lanes[0].pub, lanes[1].pub], [lanes[0].store, lanes[1].store], t,
-                                     (c // fc) & 1, (half >> cfg["leak_rate"]) & 1, cfg)
+                                     (c // fc) & 0xFFFF, (half >> cfg["leak_rate"]) & 1, cfg)
             if slip:
                 slips.append((c + VISIT_LAT, e))
             if res is not None:

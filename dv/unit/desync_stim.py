@@ -175,6 +175,7 @@ class Stimulus:
         mf_bytes = None
         mf_number = -1
         mark = None
+        mf_start = None
         replay = self.records.get(path.e1)
         record = {} if replay is None else None
         rng = np.random.default_rng(1000 + 2 * tpos + lane)
@@ -201,11 +202,15 @@ class Stimulus:
                 if j == 0 or mf_bytes is None:
                     if j == 0:
                         mf_number += 1
+                        if mf_start is None:
+                            mf_start = self.ttb(cycle)
                     if mf_number < 0:
                         # bytes before the first V5 carry no source bits
                         mf_bytes = rng.integers(0, 256, size=140)
                     elif record is not None:
-                        mf_bytes, _, _ = build_c12(src, self.ttb(cycle), rng, path.c_errors)
+                        # the mapper keeps its own multiframe timing, so a later pointer move does not
+                        # reach its justification decisions
+                        mf_bytes, _, _ = build_c12(src, mf_start + 16384.0 * mf_number, rng, path.c_errors)
                         record[mf_number] = mf_bytes
                     else:
                         mf_bytes = replay.get(mf_number)

@@ -19,7 +19,7 @@ from desync_stim import Path as TuPath, Stimulus  # noqa: E402
 
 HERE = Path(__file__).resolve().parent
 FRAME_TTB = 4096
-LOOP_CFG = dict(leak_rate=0, acq_frames=120, kp_shift=6, ki_shift=12, acq_kp_shift=1, acq_ki_shift=2)
+LOOP_CFG = dict(leak_rate=0, acq_frames=120, kp_shift=6, ki_shift=12, acq_kp_shift=2, acq_ki_shift=3)
 
 
 @cocotb.test()
@@ -52,3 +52,369 @@ def run_rtl(name, stim, sel, rst_n, cfg, seed=1, reg_at=None):
         elif f[0] == "R":
             regs.append(tuple(int(x) for x in f[1:]))
     return out, slips, regs
+
+
+def stamp_abs(n, cycle, stamp, time16):
+    """Unwrapped stamp, from the port's trib_time and the TTB definition."""
+    ttb = cycle * 2048 // (1215 * n)
+    assert ttb & 0xFFFF == time16, "trib_time in the record does not follow the TTB definition"
+    return ttb + ((stamp - time16) & 0xFFFF)
+
+
+def egress_by_e1(out):
+    per = {}
+    for cycle, e1, data, stamp, time16 in out:
+        per.setdefault(e1, []).append((cycle, data, stamp, time16))
+    return per
+
+
+def source_bytes(src):
+    """Source bits as a bytes object of 0/1 values, for searching."""
+    return bytes(src.bits[:src.sent].tolist())
+
+
+def align(rows, sbits, run=6):
+    """Source bit index of the first bit of every egress byte, or -1.
+
+    A byte is placed when it starts or continues a run of at least RUN bytes that follow the source bit
+    stream at a unique offset; bytes outside every run are all-ones or not source data.
+    """
+    data = np.array([r[1] for r in rows], dtype=np.uint8)
+    bits = np.frombuffer(sbits, dtype=np.uint8)
+    k = np.full(len(data), -1, dtype=np.int64)
+    i = 0
+    while i + run <= len(data):
+        pattern = np.unpackbits(data[i:i + run]).tobytes()
+        at = sbits.find(pattern)
+        if at < 0 or sbits.find(pattern, at + 1) >= 0:
+            i += 1
+            continue
+        m = min(len(data) - i, (len(bits) - at) // 8)
+        expect = np.packbits(bits[at:at + 8 * m])
+        bad = np.nonzero(expect != data[i:i + m])[0]
+        end = i + (int(bad[0]) if len(bad) else m)
+        k[i:end] = at + 8 * np.arange(end - i)
+        i = end
+    return k.tolist()
+
+
+def runs_of(k):
+    """Contiguous runs (first index, last index) of aligned bytes."""
+    runs = []
+    start = None
+    for i, v in enumerate(k):
+        contiguous = start is not None and v >= 0 and k[i - 1] >= 0 and v == k[i - 1] + 8
+        if v >= 0 and not contiguous:
+            if start is not None:
+                runs.append((start, i - 1))
+            start = i
+        elif v < 0 and start is not None:
+            runs.append((start, i - 1))
+            start = None
+    if start is not None:
+        runs.append((start, len(k) - 1))
+    return runs
+
+
+def phases(n, rows, k, src):
+    """(cycle, phase in sixteenths) of every aligned byte: stamp minus the source instant of its first bit."""
+    res = []
+    for (cycle, _, stamp, time16), kb in zip(rows, k):
+        if kb >= 0:
+            res.append((cycle, stamp_abs(n, cycle, stamp, time16) - src.bit_time(kb)))
+    return np.array(res, dtype=float).reshape(-1, 2)
+
+
+def peak_to_peak(ph, frame_cycles, first_frame, window=32):
+    """Largest peak-to-peak phase over any WINDOW consecutive frames from FIRST_FRAME on, in UI."""
+    frames = (ph[:, 0] // frame_cycles).astype(int)
+    keep = frames >= first_frame
+    frames, values = frames[keep], ph[keep, 1]
+    lo = {}
+    hi = {}
+    for f, v in zip(frames, values):
+        lo[f] = min(lo.get(f, v), v)
+        hi[f] = max(hi.get(f, v), v)
+    worst = 0.0
+    keys = sorted(lo)
+    for a in keys:
+        span = [f for f in keys if a <= f < a + window]
+        if span[-1] - a < window - 1:
+            break
+        worst = max(worst, max(hi[f] for f in span) - min(lo[f] for f in span))
+    return worst / 16.0
+
+
+def check_port_rules(n, per, e1s):
+    """Every byte obeys the issue window, and stamps of one E1 advance by a byte period."""
+    for e1 in e1s:
+        rows = per.get(e1, [])
+        for cycle, _, stamp, time16 in rows:
+            lead = (stamp - time16) & 0xFFFF
+            assert 384 <= lead < 512, f"E1 {e1} cycle {cycle}: stamp {lead} ahead of trib_time"
+        abs_stamps = [stamp_abs(n, c, s, t) for c, _, s, t in rows]
+        steps = np.diff(abs_stamps)
+        if len(steps):
+            assert steps.min() >= 118 and steps.max() <= 138, f"E1 {e1}: stamp step {steps.min()}..{steps.max()}"
+
+
+def expected_shift(kind, ptr_before):
+    """Mean E1 phase change of one TU-12 adjustment, in sixteenths of a UI, from the C-12 structure.
+
+    The adjustment moves every VC-12 byte by one TU-12 byte slot, and the four bytes that cross a V byte
+    by two, so the mean delay of the data is (1024 + data bits of those four bytes) / 144 bits per slot.
+    """
+    from desync_stim import c12_data_bits
+    ptr_old_frame = ptr_before if kind == "inc" else (ptr_before - 1) % 140
+    crossing = [((34 + 35 * b) - ptr_old_frame) % 140 for b in range(4)]
+    bits = 1024 + sum(c12_data_bits(j) for j in crossing)
+    shift = 16.0 * bits / 144.0
+    return shift if kind == "inc" else -shift
+
+
+OFFSETS = (0, 20, -20, 50, -50, 7, -33)
+LEAK_CASES = {
+    # E1: (pointer, adjustment); pointers 0 and 34 put POH or stuff next to the V bytes
+    3: (0, "inc"),
+    10: (17, "inc"),
+    17: (34, "dec"),
+    24: (90, "dec"),
+    31: (35, "inc"),
+    38: (105, "dec"),
+}
+LEAK_MF = 63
+
+
+def test_desync_traffic_jitter_leak():
+    """63 E1s at offsets up to 50 ppm: bit exactness, issue rule, jitter, and single TU-12 adjustments."""
+    frames = 330
+    stim = Stimulus(1, frames, seed=11)
+    events = {}
+    for e1 in range(stim.e1s):
+        src = stim.add_source(e1, OFFSETS[e1 % len(OFFSETS)])
+        ptr, kind = LEAK_CASES.get(e1, ((e1 * 29) % 140, None))
+        path = TuPath(e1=e1, ptr=ptr, events={LEAK_MF: kind} if kind else {})
+        stim.place(0, e1, path, src)
+        if kind:
+            events[e1] = (kind, ptr)
+    sel = stim.selection()
+    rst_n = np.ones(stim.cycles, dtype=np.int64)
+    rst_n[:4] = 0
+    out, slips, _ = run_rtl("desync_traffic", stim, sel, rst_n, LOOP_CFG, seed=3)
+    assert not slips, f"slips at cycles {slips[:8]}"
+    per = egress_by_e1(out)
+    check_port_rules(1, per, range(stim.e1s))
+    fc = stim.frame_cycles
+    worst = 0.0
+    report = []
+    for e1 in range(stim.e1s):
+        rows = per[e1]
+        src = stim.sources[e1]
+        k = align(rows, source_bytes(src))
+        runs = runs_of(k)
+        assert runs, f"E1 {e1}: no data"
+        first, last = runs[0][0], runs[-1][1]
+        assert len(runs) == 1 and last >= len(rows) - 2, f"E1 {e1}: data runs {runs[:4]} of {len(rows)} bytes"
+        assert rows[first][0] < 8 * fc, f"E1 {e1}: data only from cycle {rows[first][0]}"
+        assert all(r[1] == 0xFF for r in rows[:first]), f"E1 {e1}: non-AIS byte before the path started"
+        ph = phases(1, rows, k, src)
+        if e1 not in events:
+            pp = peak_to_peak(ph, fc, 240)
+            worst = max(worst, pp)
+            report.append((e1, OFFSETS[e1 % len(OFFSETS)], pp))
+    print("jitter, UI peak-to-peak over any 32 frames from frame 240:")
+    for off in OFFSETS:
+        vals = [pp for _, o, pp in report if o == off]
+        print(f"  {off:+3d} ppm: worst {max(vals):.3f}, mean {np.mean(vals):.3f} over {len(vals)} E1s")
+    assert worst <= 0.25, f"jitter {worst:.3f} UI peak-to-peak"
+
+    print("single TU-12 adjustment, leak_rate 0:")
+    for e1, (kind, ptr) in events.items():
+        rows = per[e1]
+        src = stim.sources[e1]
+        k = align(rows, source_bytes(src))
+        ph = phases(1, rows, k, src)
+        flag = stim.lanes[0].inc if kind == "inc" else stim.lanes[0].dec
+        at = int(np.nonzero(flag & (stim.lanes[0].pos == e1))[0][0])
+        before = ph[(ph[:, 0] >= at - 24 * fc) & (ph[:, 0] < at), 1]
+        window = ph[(ph[:, 0] >= at - 8 * fc), :]
+        after = ph[ph[:, 0] >= at + 64 * fc, 1]
+        step = np.abs(np.diff(window[:, 1])).max() / 16.0
+        target = before.mean() + expected_shift(kind, ptr)
+        settled = np.abs(after - target).max() / 16.0
+        moved = (after.mean() - before.mean()) / 16.0
+        print(f"  E1 {e1} {kind} at pointer {ptr}: largest step {step:.3f} UI, moved {moved:+.3f} UI "
+              f"(expected {expected_shift(kind, ptr) / 16:+.3f}), worst offset after 64 frames {settled:.3f} UI")
+        assert step <= 0.125 + 0.002, f"E1 {e1}: phase step {step:.3f} UI"
+        assert settled <= 0.25, f"E1 {e1}: not absorbed within 64 frames ({settled:.3f} UI off)"
+
+
+def frames_to_cycles(stim, a, b):
+    return (a * stim.frame_cycles, b * stim.frame_cycles - 1)
+
+
+def test_desync_protection():
+    """Squelch, the R10 rule, SNCP hand-over at equal corrected fill, and the adjustment count reload."""
+    frames = 200
+    stim = Stimulus(1, frames, seed=23)
+    fc = stim.frame_cycles
+    f2c = lambda a, b: frames_to_cycles(stim, a, b)  # noqa: E731
+    sel_b = {}
+    squelch = {}
+    for e1 in range(24):
+        src = stim.add_source(e1, OFFSETS[e1 % len(OFFSETS)])
+        a = TuPath(e1=e1, ptr=(e1 * 13) % 140)
+        b = TuPath(e1=e1, ptr=(e1 * 13 + 23 + e1) % 140)
+        if e1 == 10:
+            # both copies in defect, selected copy squelched
+            a.gaps = [f2c(100, 110)]
+            b.gaps = [f2c(100, 110)]
+            squelch[e1] = [f2c(100, 112)]
+        if e1 == 11:
+            # both copies in defect, B recovers first and takes over
+            a.gaps = [f2c(100, 125)]
+            b.gaps = [f2c(100, 106)]
+            squelch[e1] = [f2c(100, 106)]
+            sel_b[e1] = [f2c(106, frames)]
+        if 12 <= e1 <= 15:
+            sel_b[e1] = [f2c(150, frames)]
+        if e1 == 16:
+            # B carried an increment long ago, so its adjustment count differs from A's
+            b.events = {15: "inc"}
+            sel_b[e1] = [f2c(150, frames)]
+        if e1 == 17:
+            # B is back from a defect just before the switch and has not refilled
+            b.gaps = [f2c(140, 149)]
+            sel_b[e1] = [(149 * fc + fc // 2, frames * fc - 1)]
+        stim.place(0, e1, a, src)
+        stim.place(1, e1, b, src)
+    sel = stim.selection(sel_b=sel_b, squelch=squelch)
+    rst_n = np.ones(stim.cycles, dtype=np.int64)
+    rst_n[:4] = 0
+    out, slips, _ = run_rtl("desync_protection", stim, sel, rst_n, LOOP_CFG, seed=5)
+    assert not slips, f"slips at cycles {slips[:8]}"
+    per = egress_by_e1(out)
+    check_port_rules(1, per, range(stim.e1s))
+    lat = 13 + 8
+
+    for e1 in range(24):
+        rows = per[e1]
+        src = stim.sources[e1]
+        k = align(rows, source_bytes(src))
+        runs = runs_of(k)
+        cycles = np.array([r[0] for r in rows])
+        if e1 < 10 or 18 <= e1:
+            assert len(runs) == 1 and runs[0][1] >= len(rows) - 2, f"E1 {e1}: runs {runs[:4]}"
+        if e1 in (10, 11, 17):
+            gap_start = (100 if e1 != 17 else 140) * fc
+            clear = {10: 112 * fc, 11: 106 * fc, 17: 149 * fc + fc // 2}[e1]
+            stale_limit = stim.ttb(gap_start)
+            after = [i for i, c in enumerate(cycles) if c >= clear + lat]
+            late = [i for i in after if k[i] >= 0 and src.bit_time(k[i]) < stale_limit]
+            assert not late, f"E1 {e1}: {len(late)} bytes written before the defect left after it"
+            data_after = [i for i in after if k[i] >= 0]
+            assert data_after, f"E1 {e1}: no data after the defect"
+            first = data_after[0]
+            assert all(rows[i][1] == 0xFF for i in after if i < first), f"E1 {e1}: non-AIS before refill"
+            assert all(k[i] >= 0 for i in range(first, len(rows))), f"E1 {e1}: data broken after refill"
+            wait_frames = (rows[first][0] - clear) / fc
+            print(f"E1 {e1}: all-ones for {wait_frames:.2f} frames after the defect cleared, "
+                  f"no pre-defect byte afterwards")
+        if e1 == 10:
+            spans = [i for i, c in enumerate(cycles) if 100 * fc + lat <= c < 112 * fc]
+            assert spans and all(rows[i][1] == 0xFF for i in spans), "E1 10: data while squelched"
+            abs_stamps = [stamp_abs(1, rows[i][0], rows[i][2], rows[i][3]) for i in spans]
+            assert set(np.diff(abs_stamps).tolist()) <= {128}, "E1 10: AIS not at the nominal rate"
+        if 12 <= e1 <= 16:
+            switch = 150 * fc + lat
+            assert len(runs) == 2 and runs[1][1] >= len(rows) - 2, f"E1 {e1}: runs {runs[:4]}"
+            assert rows[runs[1][0]][0] >= switch - 64, f"E1 {e1}: discontinuity before the switch"
+            assert runs[1][0] == runs[0][1] + 1, f"E1 {e1}: bytes lost at the hand-over"
+            jump = (k[runs[1][0]] - k[runs[0][1]] - 8)
+            # the stamps carry on from the old copy's timeline: the largest step seen by the E1 output
+            window = [i for i, c in enumerate(cycles) if switch - 8 * fc <= c < switch + 40 * fc]
+            ideal = 128.0 / src.ratio
+            track = np.array([stamp_abs(1, rows[i][0], rows[i][2], rows[i][3]) - ideal * n
+                              for n, i in enumerate(window)])
+            step = np.abs(np.diff(track)).max() / 16.0
+            drift = (track[-64:].mean() - track[:64].mean()) / 16.0
+            print(f"E1 {e1}: hand-over skipped {jump:+d} bits, largest stamp step {step:.3f} UI, "
+                  f"phase moved {drift:+.3f} UI in 40 frames")
+            assert step <= 0.125 + 0.002, f"E1 {e1}: stamp step {step:.3f} UI at the hand-over"
+            assert abs(drift) <= 4.5, f"E1 {e1}: phase moved {drift:.3f} UI after the hand-over"
+
+
+def compare_with_model(stim, sel, rst_n, out, slips):
+    """Every egress byte, stamp and slip against the loop model written from the unit document."""
+    from desync_model import run_model
+    model_out, model_slips = run_model(stim, sel, LOOP_CFG, rst_n)
+    model = {(c, e): (d, s) for c, e, d, s, _ in model_out if c < stim.cycles - 1}
+    rtl = {(c, e): (d, s) for c, e, d, s, _ in out if c < stim.cycles - 1}
+    diff = sorted(k for k in set(model) | set(rtl) if model.get(k) != rtl.get(k))
+    assert not diff, f"{len(diff)} egress differences, first {[(k, model.get(k), rtl.get(k)) for k in diff[:4]]}"
+    assert sorted(c for c, _ in model_slips if c < stim.cycles - 1) == sorted(slips)
+    return len(rtl)
+
+
+def test_desync_model_reset_and_table():
+    """Bit-exact against the model, with a reset in mid-traffic and table reads right after it."""
+    frames = 40
+    stim = Stimulus(1, frames, seed=31)
+    fc = stim.frame_cycles
+    for e1 in range(stim.e1s):
+        src = stim.add_source(e1, OFFSETS[e1 % len(OFFSETS)])
+        a = TuPath(e1=e1, ptr=(e1 * 41) % 140)
+        b = TuPath(e1=e1, ptr=(e1 * 41 + 7) % 140)
+        if e1 % 9 == 4:
+            a.events = {3: "inc", 7: "dec"}
+        if e1 % 9 == 5:
+            a.gaps = [(9 * fc, 11 * fc)]
+        stim.place(0, e1, a, src)
+        stim.place(1, e1, b, src)
+    sel_b = {e1: [(12 * fc + e1 * 100, frames * fc - 1)] for e1 in range(0, stim.e1s, 3)}
+    squelch = {e1: [(9 * fc, 11 * fc + 500)] for e1 in range(5, stim.e1s, 9)}
+    sel = stim.selection(sel_b=sel_b, squelch=squelch)
+    rst_n = np.ones(stim.cycles, dtype=np.int64)
+    rst_n[:4] = 0
+    reset_at = 25 * fc + 777
+    rst_n[reset_at:reset_at + 6] = 0
+    out, slips, regs = run_rtl("desync_model", stim, sel, rst_n, LOOP_CFG, seed=7, reg_at=reset_at + 6)
+    count = compare_with_model(stim, sel, rst_n, out, slips)
+    print(f"{count} egress bytes equal to the model, reset at cycle {reset_at}")
+    after = [r for r in out if r[0] >= reset_at]
+    assert after and min(r[0] for r in after) >= reset_at + 6 + stim.e1s, "egress before the RAMs were cleared"
+    # table port: read E1 5, a refused write, an index out of range
+    assert [(r[1], r[2], r[3]) for r in regs] == [(5, 0, 0), (5, 1, 1), (stim.e1s, 0, 1)], regs
+    assert regs[0][0] >= reset_at + 6 + stim.e1s, "table answered while the RAMs were being cleared"
+    period = regs[0][4] >> 16
+    assert 0x7800 <= period <= 0x8800, f"period word {period:#x}"
+
+
+def test_desync_large_build():
+    """STM-16: a subset of E1s across the slots, bit-exact against the model and checked for order."""
+    frames = 10
+    stim = Stimulus(16, frames, seed=41)
+    active = [0, 1, 62, 63, 200, 517, 777, 1007]
+    for e1 in active:
+        src = stim.add_source(e1, OFFSETS[e1 % len(OFFSETS)])
+        stim.place(0, e1, TuPath(e1=e1, ptr=(e1 * 3) % 140), src)
+        stim.place(1, e1, TuPath(e1=e1, ptr=(e1 * 3 + 11) % 140), src)
+    sel = stim.selection(sel_b={517: [(6 * stim.frame_cycles, frames * stim.frame_cycles - 1)]})
+    rst_n = np.ones(stim.cycles, dtype=np.int64)
+    rst_n[:4] = 0
+    out, slips, _ = run_rtl("desync_large", stim, sel, rst_n, LOOP_CFG, seed=9)
+    assert not slips
+    per = egress_by_e1(out)
+    check_port_rules(16, per, range(stim.e1s))
+    for e1 in range(stim.e1s):
+        rows = per.get(e1, [])
+        assert len(rows) >= 4 * frames * 30, f"E1 {e1}: {len(rows)} bytes"
+        if e1 not in active:
+            assert all(r[1] == 0xFF for r in rows), f"E1 {e1}: data on an E1 without a path"
+            continue
+        k = align(rows, source_bytes(stim.sources[e1]))
+        runs = runs_of(k)
+        assert runs and runs[-1][1] >= len(rows) - 2, f"E1 {e1}: runs {runs[:4]}"
+        assert len(runs) == (2 if e1 == 517 else 1), f"E1 {e1}: runs {runs[:4]}"
+    count = compare_with_model(stim, sel, rst_n, out, slips)
+    print(f"large build: {count} egress bytes equal to the model")

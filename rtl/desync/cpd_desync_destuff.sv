@@ -62,6 +62,7 @@ module cpd_desync_destuff
     logic [1:0] block;
     logic [5:0] q;
     logic [7:0] slots;
+    logic [5:0] ptr_phase;
   } dec_t;
 
   typedef struct packed {
@@ -129,12 +130,14 @@ module cpd_desync_destuff
   logic [2:0] v_w;
   logic [5:0] q_w;
   logic [7:0] ptr_prev;
+  logic [5:0] ptr_rem;
 
   always_comb begin
     blk_w    = div35({1'b0, s0.mfi});
     q_w      = 6'(int'(s0.mfi) - int'(blk_w) * int'(BLOCK));
     v_w      = div35(9'(s0.ptr) + 9'(s0.mfi)) - div35({1'b0, s0.ptr});
     ptr_prev = (s0.ptr == '0) ? 8'(MF_LAST) : s0.ptr - 1'b1;
+    ptr_rem  = 6'(int'(s0.ptr) - int'(div35({1'b0, s0.ptr})) * int'(BLOCK));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -145,6 +148,7 @@ module cpd_desync_destuff
       s1.block     <= blk_w[1:0];
       s1.q         <= q_w;
       s1.slots     <= s0.mfi + 8'(v_w) + 8'd1;
+      s1.ptr_phase <= (ptr_rem == 6'd0) ? 6'd0 : ((ptr_rem > 6'd33) ? 6'd32 : ptr_rem - 6'd1);
       s1.data_byte <= (q_w >= 6'd2) && (q_w <= 6'd33) && (s0.mfi != 8'd106) && (s0.mfi != 8'd107);
       s1.c_first   <= (s0.mfi == 8'd36);
       s1.c_more    <= (s0.mfi == 8'd71) || (s0.mfi == 8'd106);
@@ -158,6 +162,7 @@ module cpd_desync_destuff
   logic        [10:0] bits_before;
   logic        [ 5:0] q_clip;
   logic        [11:0] slot_bits;
+  logic signed [19:0] mean_w;
   logic signed [11:0] gap_w;
   logic               state_re;
   state_t             state_rdata;
@@ -167,7 +172,8 @@ module cpd_desync_destuff
     q_clip      = (s1.q > 6'd33) ? 6'd33 : ((s1.q < 6'd1) ? 6'd1 : s1.q);
     bits_before = {1'b0, s1.block, 8'd0} + {2'b00, q_clip - 6'd1, 3'b000};
     slot_bits   = 12'((24'(s1.slots) * 24'(SLOT_STEP)) >> 4);
-    gap_w       = $signed(12'({bits_before, 4'b0000}) - slot_bits);
+    mean_w      = ($signed({9'd0, s1.ptr_phase, 5'd0}) - 20'sd50) * 20'sd455;
+    gap_w       = $signed(12'({bits_before, 4'b0000}) - slot_bits + 12'(mean_w >>> 12));
   end
 
   assign state_re = s1.beat.valid;
@@ -352,6 +358,7 @@ module cpd_desync_destuff
       pub_wdata.adj   = nxt.adj;
       pub_wdata.cls   = nxt.cls;
       pub_wdata.since = nxt.since;
+      pub_wdata.frame = s2.beat.frame;
     end
   end
 

@@ -49,8 +49,8 @@ module cpd_desync_egress
   localparam int signed CREDIT_64 = 29127;
   localparam int signed CREDIT_66 = 30037;
   localparam int signed LEAK_Q = 256;
-  localparam int unsigned KP_BASE = 7;
-  localparam int unsigned KI_BASE = 16;
+  localparam int unsigned KP_BASE = 6;
+  localparam int unsigned KI_BASE = 15;
   localparam int signed ACC_MAX = (1 << (ACC_W - 1)) - 1;
   localparam int signed ACC_MIN = -(1 << (ACC_W - 1));
 
@@ -138,8 +138,9 @@ module cpd_desync_egress
   end
 
   // E0: reads
-  nco_t   nco_rdata;
+  nco_t nco_rdata;
   visit_t v0;
+  logic [FRAME_W-1:0] frame_q;
 
   assign pub_re_o      = sel_i.valid;
   assign pub_a_raddr_o = sel_i.pos_a;
@@ -148,6 +149,7 @@ module cpd_desync_egress
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       v0 <= '0;
+      frame_q <= '0;
     end else begin
       v0         <= '0;
       v0.valid   <= sel_i.valid && !init_busy;
@@ -157,6 +159,7 @@ module cpd_desync_egress
       v0.sel_b   <= sel_i.sel_b;
       v0.squelch <= sel_i.squelch;
       v0.fbit    <= tm_i.frame[0];
+      frame_q    <= tm_i.frame;
       v0.lbit    <= half_frames[cfg_i.leak_rate];
     end
   end
@@ -174,13 +177,14 @@ module cpd_desync_egress
   logic                   start_w;
 
   always_comb begin
-    py_w    = v0.sel_b ? pub_b_i : pub_a_i;
+    py_w = v0.sel_b ? pub_b_i : pub_a_i;
+    if ((frame_q - py_w.frame) >= FRAME_W'(2)) py_w.since = '0;
     px_wbits_w = nco_rdata.lane ? pub_b_i.wbits : pub_a_i.wbits;
-    px_gap_w   = nco_rdata.lane ? pub_b_i.gap : pub_a_i.gap;
+    px_gap_w = nco_rdata.lane ? pub_b_i.gap : pub_a_i.gap;
     pos_y_w = v0.sel_b ? v0.pos_b : v0.pos_a;
     pos_x_w = nco_rdata.lane ? v0.pos_b : v0.pos_a;
     start_w = !nco_rdata.run || (nco_rdata.pos != pos_x_w);
-    st1_w   = nco_rdata;
+    st1_w = nco_rdata;
     if (start_w) begin
       st1_w.p    = P_NOM;
       st1_w.acc  = '0;
@@ -364,13 +368,13 @@ module cpd_desync_egress
   ttb_t                  now_q;
   logic signed [   20:0] fill_q;
   logic        [T_W-1:0] t6_w;
-  logic        [   15:0] store_bits_w;
+  logic        [   19:0] phase_w;
   logic        [   15:0] lead_w;
 
   always_comb begin
-    t6_w         = v5.fresh ? {tm_i.ttb + 16'(EGRESS_LEAD - 1), FRAC'(0)} : v5.st.t;
-    store_bits_w = v5.py.wbits - {v5.st.rd, 3'b000};
-    lead_w       = t6_w[T_W-1:FRAC] - tm_i.ttb;
+    t6_w    = v5.fresh ? {tm_i.ttb + 16'(EGRESS_LEAD - 1), FRAC'(0)} : v5.st.t;
+    phase_w = {v5.py.wbits, 4'd0} - 20'($signed(v5.py.gap)) - {v5.st.rd, 7'd0};
+    lead_w  = t6_w[T_W-1:FRAC] - tm_i.ttb;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -382,7 +386,7 @@ module cpd_desync_egress
       v6      <= v5;
       v6.st.t <= t6_w;
       now_q   <= tm_i.ttb;
-      fill_q  <= 21'($signed({store_bits_w, 4'd0})) + 21'($signed(lead_w));
+      fill_q  <= 21'($signed(phase_w)) + 21'($signed(lead_w));
     end
   end
 

@@ -403,6 +403,11 @@ module cpd_sncp_sel
   assign switch_o = sel_o.switched;
 
 `ifndef SYNTHESIS
+  a_sel_latency :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+    sel_o.valid |-> sel_o.e1 == $past(
+      eval_e1_i, SNCP_LAT
+  ));
   a_cmd_write_clear :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) cmd_we_i |-> !cmd_inflight_o);
   a_sel_in_range :

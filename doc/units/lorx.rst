@@ -1,0 +1,306 @@
+Low-order receive lane
+======================
+
+The low-order receive lane (``cpd_lo_rx``) takes one dropped copy of the N VC-4s from the VC-4
+cross-connect and turns it into VC-12 bytes for the desynchronizer. Two instances run on ``tx_clk``:
+``LANE = 0`` takes copy A (``xc_a_beat``) and ``LANE = 1`` takes copy B (``xc_b_beat``). Each lane runs
+63 x ``N`` TU-12 pointer interpreters and as many VC-12 path monitors, time-shared in RAM, and publishes
+per-position defects and counts to the SNCP selector, the mapper and the host.
+
+The lane is a short pipeline of two read-modify-write loops. The first (``cpd_lo_ptr``) holds the pointer
+interpreter state of every position and locates each VC-12 byte in its multiframe. The second
+(``cpd_lo_mon``) holds the path monitor state and writes the three status copies. Each loop reads its
+entry when a byte of that position arrives and writes it back one cycle later. A position's bytes are at
+least 63 x ``N`` cycles apart in a steady stream, and the one-cycle write-back is forwarded, so a source
+change that brings two bytes of one position close together is still handled exactly. The VC-12 output has
+no fixed latency, because every beat carries its own position.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 18 56
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``cfg_i``
+     - in
+     - ``cpd_cfg_lo_t``
+     - Active low-order settings, changed only at a transmit frame start
+   * - ``beat_i``
+     - in
+     - ``cpd_tx_beat_t``
+     - Drop copy from the VC-4 cross-connect
+   * - ``vc12_o``
+     - out
+     - ``cpd_vc12_beat_t``
+     - One beat per VC-12 byte
+   * - ``sts_addr_i``, ``sts_o``
+     - in, out
+     - ``tpos_t``, ``cpd_lo_sts_t``
+     - Defects of one position, one cycle after the address (SNCP selector)
+   * - ``pub_addr_i``, ``pub_o``
+     - in, out
+     - ``tpos_t``, ``cpd_lo_pub_t``
+     - Published counts of one position, one cycle after the address (mapper)
+   * - ``commit_i``, ``commit_busy_o``
+     - in, out
+     - ``logic``
+     - Commit pulse and busy, for the expected J2 table
+   * - ``reg_req_i``, ``reg_rsp_o``
+     - in, out
+     - ``cpd_reg_req_t``, ``cpd_reg_rsp_t``
+     - Host table port
+   * - ``change_o``
+     - out
+     - ``logic``
+     - One-cycle pulse when the defect set of any position changes
+
+Locating a byte
+---------------
+
+A byte is handled when ``pl``, ``side.mf_valid`` and the ``tu`` flag of ``VC4_MAP[side.vc4_col]`` are all
+set. The lane never counts from J1, so a change of labels takes effect on the next byte. The position and
+the TU-12 byte index come from the labels alone:
+
+* position = slot x 63 + K x 21 + L x 3 + M, with K, L and M zero-based from ``VC4_MAP``;
+* TU-12 byte index = ``side.mf`` x 36 + ``side.vc4_row`` x 4 + ``tucol``, 0 to 143.
+
+V1, V2, V3 and V4 sit at indices 0, 36, 72 and 108. The pointer offset of a byte at index i is i + 104 for
+i from 1 to 35, i - 37 for 37 to 71, i - 38 for 73 to 107 and i - 39 for 109 to 143. Offset 0 is the byte
+after V2. A VC-12 byte at offset o under pointer p has ``mfi`` = (o - p) mod 140.
+
+Pointer interpreter
+-------------------
+
+Each position runs the G.783 TU-12 pointer interpreter with the states NORM, AIS and LOP. It starts in LOP
+after reset. The pointer word is evaluated at V2 of each multiframe, together with the V1 byte of the same
+multiframe. A V2 with no V1 before it (after reset or a source change) is ignored. The word is decoded as
+``V1 = {NDF[3:0], SS[1:0], p[9:8]}``, ``V2 = p[7:0]``. The I bits are p bits 9, 7, 5, 3 and 1, the D bits
+8, 6, 4, 2 and 0.
+
+.. list-table:: Pointer events, checked in this order
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Event
+     - Condition
+   * - AIS indication
+     - V1 = V2 = 0xFF
+   * - NDF enable
+     - NDF within one bit of 1001, SS = 10 and p below 140
+   * - Increment, decrement
+     - NORM state, NDF within one bit of 0110, SS = 10, at least three pointers since the last NDF,
+       increment or decrement, and three or more I bits (increment) or D bits (decrement) inverted against
+       the active pointer while the other set has fewer than three inverted
+   * - Normal pointer
+     - NORM state, NDF within one bit of 0110, SS = 10 and p equal to the active pointer
+   * - New pointer
+     - NDF within one bit of 0110, SS = 10, p below 140 and not one of the above. A new pointer also counts
+       as an invalid pointer.
+   * - Invalid pointer
+     - Anything else
+
+.. list-table:: Transitions
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Event
+     - Effect
+   * - NDF enable
+     - NORM at the new pointer from any state
+   * - Three equal new pointers in a row
+     - NORM at that pointer from any state
+   * - Three AIS indications in a row
+     - AIS from NORM or LOP
+   * - Eight invalid pointers in a row
+     - LOP from NORM or AIS
+   * - Increment
+     - The byte after V3 of the same multiframe carries no data and the pointer becomes p + 1 (139 wraps to 0)
+   * - Decrement
+     - V3 of the same multiframe carries the VC-12 byte with ``mfi`` = (35 - p) mod 140 and the pointer
+       becomes p - 1 (0 wraps to 139)
+
+A new alignment applies from the byte after V2 of the multiframe that carried it. Any other event breaks
+the run of equal new pointers, an AIS indication or a valid pointer breaks the run of invalid pointers, and
+anything other than an AIS indication breaks the run of AIS indications.
+
+VC-12 output
+------------
+
+A VC-12 beat is issued for every byte that carries VC-12 data while the position is in NORM. V1, V2, V4,
+V3 without a decrement and the byte after V3 on an increment produce no beat. ``ptr`` is the pointer after
+any adjustment made on that byte. The marks sit on one beat each:
+
+* ``dec`` on the V3 byte of a decrement;
+* ``inc`` on the first beat after the unused byte of an increment;
+* ``ndf`` on the first beat after a new alignment (NDF enable, three equal new pointers, or fast
+  acquisition after a source change).
+
+No beat is issued for a position in TU-AIS or TU-LOP, nor while it waits for its first pointer after a
+source change. When consequent actions are enabled, a position with TIM (``cfg_i.ais_on_tim``) or UNEQ
+(``cfg_i.ais_on_uneq``) issues no beat either.
+
+Slot AIS, squelch and source changes
+------------------------------------
+
+The lane keeps one flag per slot, set from ``side.au_ais | side.squelch`` of every non-SOH beat of that
+slot. While the flag is set, ``sts_o``, ``pub_o`` and the host status word show TU-AIS for all 63 positions
+of the slot at once, and payload bytes of a squelched slot put their position into the AIS state without a
+beat. A slot in AU-AIS carries no payload labels, so the lane counts each rising edge of the flag. The first
+byte of a position after such an edge forces that position into the AIS state. Leaving AIS then takes an
+NDF or three equal pointers, as it would after real AIS.
+
+``side.renew`` marks the first frame after a slot's source changed. On the first renewed byte of a position
+the interpreter arms fast acquisition, forgets any V1 it holds and any pending justification, and stops
+issuing beats. The first V1/V2 pair that follows, with SS = 10, p below 140 and NDF within one bit of either
+1001 or 0110, puts the position into NORM at once with the ``ndf`` mark, from whatever state it was in. Any
+other pointer word disarms fast acquisition, and the position then waits for a normal pointer that matches,
+an NDF or three equal pointers. An E1 behind a renewed slot therefore resumes at the second V2 after the
+change at the latest, which is within six frames.
+
+Path monitor
+------------
+
+The monitor sees every VC-12 beat of a position. A beat continues the multiframe when its ``mfi`` is one
+more than the previous beat's (139 is followed by 0) and it has no ``ndf`` mark.
+
+BIP-2 covers every bit of the 140 VC-12 bytes from one V5 up to the byte before the next V5, that V5
+included. Bit 1 of V5 is the parity of bits 1, 3, 5 and 7 of all those bytes and bit 2 that of bits 2, 4, 6
+and 8. At each V5 the received bits 1 and 2 are compared with the computed BIP-2, and the number of
+differing bits (0, 1 or 2) is added to the counts, but only when the previous V5 and every byte since it
+arrived as one continuous multiframe with the position in NORM. A position in TU-AIS or TU-LOP, a gap or an
+``ndf`` mark restarts the check at the next V5.
+
+.. list-table:: V5, J2 and K4 checks
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Check
+     - Rule
+   * - REI
+     - Every V5 with bit 3 set adds one to the REI count
+   * - RFI, signal label, RDI
+     - V5 bit 4, bits 5 to 7 and bit 8 are each accepted after five consecutive equal multiframes
+   * - Enhanced RDI
+     - K4 bits 5 to 7 are accepted after five consecutive equal multiframes
+   * - UNEQ
+     - Accepted signal label 000
+   * - PLM
+     - Accepted label not 000, not equal to ``cfg_i.v5_label_exp``, and neither of them 001
+   * - TIM
+     - See below, only while ``cfg_i.tim_en`` is set
+   * - BIP-2 excessive, degraded
+     - Errors are summed (saturating at 255) over fixed blocks of 32 multiframes (16 ms) per position.
+       At the end of a block, excessive is set if the sum is at least ``cfg_i.exc_thr`` and cleared
+       otherwise, and degraded likewise with ``cfg_i.deg_thr``. A threshold of 0 disables that defect.
+
+J2 is the 16-byte trace of G.707 with the marker bit in byte 0. The lane keeps a trace index per position.
+A J2 byte with its MSB set has index 0, and any other J2 byte has the previous index plus one, modulo 16.
+Each byte is compared with the expected byte at its index in the active bank of ``TBL_J2_EXP``. A message
+is the run of J2 bytes from index 0 to 15. It mismatches if any of its bytes differs, or if a marker
+arrives before index 15 was reached. The first message after a gap is not judged. TIM is declared after
+three consecutive mismatching messages and cleared after three consecutive matching ones.
+
+UNEQ, PLM, TIM and received RDI are reported only while the position is in NORM. The accepted values are
+kept through TU-AIS and TU-LOP.
+
+Status outputs
+--------------
+
+``sts_o`` carries the ``cpd_lo_sts_t`` defect set of the position: ``ais``, ``lop``, ``uneq``, ``tim``,
+``plm``, ``exc``, ``deg`` and the accepted ``rdi``. ``pub_o.bip_cnt`` is the BIP-2 error count modulo 256,
+``pub_o.rdi`` is set while the position has TU-AIS, TU-LOP, UNEQ or TIM (the defects that call for a
+far-end RDI), and ``pub_o.rfi`` while it has PLM. A read of the entry being written in the same cycle
+returns the new value. During the reset sweep ``sts_o`` shows AIS only and ``pub_o`` shows RDI only.
+
+Tables
+------
+
+``TBL_J2_EXP`` holds the expected trace of every position in two banks. The host routes it to lane A when
+index bit 15 is 0 and to lane B when it is 1. Bits 14:0 are position x 16 + byte index, and the byte is in
+``wdata[7:0]``. Reads return the shadow bank. The reset value of every byte is 0x00.
+
+A commit flips the banks at the next frame start of the lane's own input (``beat_i.pos.fs``) after the cycle
+of ``commit_i``. The lane then copies the new active bank into the shadow bank in cycles with no J2 lookup,
+which takes a little over 63 x ``N`` x 16 cycles. ``commit_busy_o`` is set from the cycle of ``commit_i``
+until the copy is done, and every ``TBL_J2_EXP`` access waits (``ready`` low) during that time.
+
+``TBL_LO_STS_A`` (lane A) and ``TBL_LO_STS_B`` (lane B) are read-only. The index is position x 2 + word.
+
+.. list-table:: TBL_LO_STS word 0
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Bits
+     - Field
+   * - 7
+     - TU-AIS (including slot AIS and squelch)
+   * - 6
+     - TU-LOP
+   * - 5
+     - UNEQ
+   * - 4
+     - TIM
+   * - 3
+     - PLM
+   * - 2
+     - BIP-2 excessive
+   * - 1
+     - BIP-2 degraded
+   * - 0
+     - RDI received
+   * - 10:8
+     - Accepted signal label
+   * - 13:11
+     - Accepted K4 bits 5 to 7
+   * - 14
+     - Accepted RFI
+   * - 17:16
+     - Interpreter state (0 NORM, 1 AIS, 2 LOP)
+   * - 31:24
+     - Active TU-12 pointer
+
+Word 1 holds the BIP-2 error count in bits 15:0 and the REI count in bits 31:16. Both wrap and are never
+cleared, so software takes differences. Any write, an index at or above 2 x 63 x ``N``, and any table other
+than ``TBL_J2_EXP`` and the lane's own status table are refused with ``err``.
+
+Reset
+-----
+
+After ``rst_n`` rises the lane sweeps all its RAMs for 63 x ``N`` x 16 cycles. It ignores its input, holds
+every host access, and reports AIS on ``sts_o`` during the sweep. Afterwards every interpreter is in LOP,
+every count is zero, every accepted label is 010, and both expected J2 banks are all zeros.
+
+Verification
+------------
+
+``dv/unit/test_lo_rx.py`` drives the lane from a VC-4 builder written from G.707 (``dv/unit/lo_vc4.py``)
+through the harness ``dv/unit/cpd_lo_rx_tb.sv``, which plays the stream from a file and records every VC-12
+beat. The builder places VC-12 multiframes into TU-12s with scripted pointer events, fills the TUG-2,
+TUG-3 and VC-4 columns, and records every TU-12 byte it places. A reference receiver written from the rules
+above runs over those bytes, and the test requires the lane's beats to equal its beats for every position,
+and the host status words to equal its state at the instant of each read. Where no pointer event disturbs a
+position, the reference's output is also checked against the builder's record, so every VC-12 byte is
+delivered exactly once and in order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Run
+     - Contents
+   * - ``test_lo_rx_n1``
+     - 340 frames at ``N = 1``: pointers next to every V byte, NDF and three-pointer acquisition, increment,
+       decrement and wrap, an increment too soon after a decrement, NDF with one bit error, a new pointer
+       without NDF, AIS, eight invalid pointers to LOP, two AIS pointers, BIP-2 errors of one and two bits,
+       REI, RDI, RFI, K4 enhanced RDI, UNEQ, PLM, a foreign J2 trace against committed expected traces, a
+       held write after a commit that must not go live, excessive and degraded BIP-2, squelch, AU-AIS
+       followed by a source change with ``renew``, a relabelled source with equal pointers, and a reset
+       in mid-traffic with a host access in the first cycle after it
+   * - ``test_lo_rx_n16``
+     - 16 frames at ``N = 16`` with different AU-4 offsets, TU multiframe phases and pointers per slot and a
+       relabelled source at frame 13

@@ -1,0 +1,254 @@
+VC-12 cross-connect and SNCP
+============================
+
+The VC-12 cross-connect (``cpd_vc12_xc``) holds the per-E1 connection table and the add inverse table,
+answers the mapper's add lookups, and runs the per-E1 SNCP selector (``cpd_sncp_sel``). It runs on
+``tx_clk``. Each E1 ``e`` (0 to 63 x ``N`` - 1) has an add address, a working drop address in copy A and a
+protection drop address in copy B. Each address is a VC-4 slot with a TUG-3, TUG-2, TU-12 triple and its
+own enable. After reset every E1 ``e`` is added at position ``e`` and dropped from position ``e`` of both
+copies, all enabled.
+
+Both tables have two banks. The host writes and reads the shadow bank, and a commit flips each table at the
+frame start of its reader: the drop side at ``tm_i.pos.fs``, the add inverse table at ``add_fs_i``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 22 48
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``cfg_i``
+     - in
+     - ``cpd_cfg_sncp_t``
+     - Active SNCP settings
+   * - ``tm_i``
+     - in
+     - ``cpd_tx_time_t``
+     - Stage-0 timing. ``trib_slot`` picks the E1 evaluated in this cycle, ``frame`` drives the timers.
+   * - ``add_fs_i``
+     - in
+     - ``logic``
+     - The mapper's frame start on its own stream
+   * - ``add_req_i``, ``add_rsp_o``
+     - in, out
+     - ``cpd_add_lookup_req_t``, ``cpd_add_lookup_rsp_t``
+     - Position to E1 lookup, answered exactly ``ADD_LOOKUP_LAT`` (2) cycles later
+   * - ``sts_a_addr_o``, ``sts_a_i``
+     - out, in
+     - ``tpos_t``, ``cpd_lo_sts_t``
+     - Status of the copy A drop position, one cycle after the address
+   * - ``sts_b_addr_o``, ``sts_b_i``
+     - out, in
+     - ``tpos_t``, ``cpd_lo_sts_t``
+     - The same for copy B
+   * - ``sel_o``
+     - out
+     - ``cpd_sncp_sel_t``
+     - Selection of ``sel_o.e1`` = ``tm_i.trib_slot`` delayed ``SNCP_LAT`` (8) cycles
+   * - ``commit_i``, ``commit_busy_o``
+     - in, out
+     - ``logic``
+     - Commit pulse and busy
+   * - ``reg_req_i``, ``reg_rsp_o``
+     - in, out
+     - ``cpd_reg_req_t``, ``cpd_reg_rsp_t``
+     - Host table port for ``TBL_VC12_XC`` and ``TBL_SNCP_CMD``
+   * - ``switch_o``
+     - out
+     - ``logic``
+     - Pulse with ``sel_o.switched``
+
+Connection table
+----------------
+
+``TBL_VC12_XC`` is addressed with index = E1 x 4 + word. Words 0, 1 and 2 are the add, copy A drop and copy
+B drop addresses of the E1. Word 3 is the add inverse entry of the position whose number is the E1 field of
+the index, and it is read-only.
+
+.. list-table:: Address word (words 0 to 2)
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Bits
+     - Field
+   * - 31
+     - Enable
+   * - 11:8
+     - VC-4 slot, 0 to ``N`` - 1
+   * - 6:5
+     - K (TUG-3), 1 to 3
+   * - 4:2
+     - L (TUG-2), 1 to 7
+   * - 1:0
+     - M (TU-12), 1 to 3
+
+All other bits must be zero. Position = slot x 63 + (K - 1) x 21 + (L - 1) x 3 + (M - 1). Word 3 reads the
+owning E1 in its low bits with bit 31 set, or zero when no E1 is added at that position.
+
+A write is refused with ``err`` when the index is at or above 4 x 63 x ``N``, when it targets word 3, when
+any field is out of range or a reserved bit is set (also with the enable clear), and, for word 0 with the
+enable set, when the shadow inverse table already gives the position to another E1. The shadow inverse
+table holds every accepted write, so a second E1 asking for a position already taken in the same frame is
+refused. An accepted word 0 write updates the shadow inverse table as well: the E1's previous position is
+released and the new one is taken. Rewriting an E1's own position is accepted.
+
+Two E1s swap their add positions with three writes before one commit: disable the first, move the second
+to the first's position, then move the first, enabled, to the second's position. A direct swap is refused at
+its first write. Drop addresses are not checked for duplicates, so two E1s may drop the same position.
+
+Reads return the shadow bank.
+
+Commit
+------
+
+``commit_busy_o`` rises in the cycle of ``commit_i`` and stays high until both tables have flipped and both
+copy-backs are done. While it is high, every table write and every ``TBL_VC12_XC`` read waits with
+``ready`` low. Reads of ``TBL_SNCP_CMD`` are answered at once.
+
+The drop banks flip at the edge that ends the first ``tm_i.pos.fs`` cycle after the commit, so the E1
+evaluated in the cycle after the frame start is the first to use the new bank. The add inverse banks flip at
+the edge that ends the first ``add_fs_i`` cycle after the commit. A lookup presented in the ``add_fs_i``
+cycle reads the old bank and every later one the new bank. If a write is still being applied at a frame
+start (the few cycles between its acceptance and its last RAM write), that table flips at its next frame
+start instead.
+
+After a flip the new active bank is copied into the shadow bank. The drop side copies the entry that the
+selector reads in each cycle, so it takes exactly 63 x ``N`` cycles. The inverse side copies in cycles with
+no lookup, which the mapper leaves at every SOH, POH and fixed stuff column, so it takes well under a frame.
+
+Add lookup
+----------
+
+A request presented in cycle t (``add_req_i.valid`` and ``pos``) is answered in cycle t + 2 by
+``add_rsp_o.equipped`` and ``add_rsp_o.e1`` from the active inverse bank. A cycle with no request answers
+``equipped`` = 0 two cycles later.
+
+SNCP selector
+-------------
+
+The selector evaluates one E1 per cycle, in the order of ``tm_i.trib_slot``, so every E1 is evaluated once
+every 63 x ``N`` cycles. It reads the E1's active drop entry, asks both lanes for the status of the two drop
+positions, and delivers the result on ``sel_o`` exactly ``SNCP_LAT`` cycles after the evaluation slot, which
+is ahead of that E1's egress visit.
+
+Per copy, with the copy's drop enable:
+
+* SF = drop disabled, or TU-AIS, TU-LOP, UNEQ, or TIM while ``cfg_i.tim_sf`` is set (slot AIS and HO
+  squelch arrive as TU-AIS);
+* SD = BIP-2 excessive while ``cfg_i.sd_enable`` is set.
+
+Hold-off applies to both SF and SD of a copy. The first evaluation that sees the defect records the low 8
+bits of the frame count. The defect is acted on once ``tm_i.frame`` has advanced by
+``cfg_i.holdoff_frames`` or more since then, so a hold-off of h frames lasts between h - 1 and h frames. A
+value of 0 acts at once. A disabled drop is acted on at once. The defect must stay present at every
+evaluation, or the hold-off starts again.
+
+.. list-table:: Request priority, highest first
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Request
+     - Selection
+   * - Lockout (command 1)
+     - A
+   * - SF on B
+     - A
+   * - Forced to B (command 2)
+     - B
+   * - Forced to A (command 3)
+     - A
+   * - SF on A
+     - B
+   * - SD on A only
+     - B
+   * - SD on B only
+     - A
+   * - SD on both
+     - Unchanged
+   * - Manual to B (command 4)
+     - B
+   * - Manual to A (command 5)
+     - A
+   * - None, on B, non-revertive
+     - B
+   * - None, on B, revertive
+     - B while wait-to-restore runs, then A
+   * - None, on A
+     - A
+
+Wait-to-restore starts at the first evaluation on B with no request and runs for ``cfg_i.wtr_frames``
+frames counted like the hold-off (between ``wtr_frames`` - 1 and ``wtr_frames``). Any request stops it. A
+``wtr_frames`` of 0 reverts at once. Writing the clear command (0) while wait-to-restore runs reverts at
+the next evaluation.
+
+``sel_o.sel_b`` is the selection, ``sel_o.pos_a`` and ``sel_o.pos_b`` are the two drop positions, and
+``sel_o.switched`` is set on the evaluation where the selection changes. ``sel_o.squelch`` is set when the
+selected copy has SF without hold-off, which includes a disabled drop, so an E1 with neither drop enabled is
+always squelched. While both copies fail the selection is A and squelched.
+
+``TBL_SNCP_CMD`` is addressed by E1. A write of 0 to 5 in bits 2:0 (all other bits zero) sets the E1's
+command, which stays until the next command write. Other values are refused. The command takes effect at the
+E1's next evaluation. A read returns the selector's view from its last evaluation:
+
+.. list-table:: TBL_SNCP_CMD read
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Bits
+     - Field
+   * - 2:0
+     - Command seen
+   * - 7
+     - Toggles with every command write the selector has seen
+   * - 8
+     - Copy B selected
+   * - 9
+     - Wait-to-restore running
+   * - 12
+     - SF on A after hold-off
+   * - 13
+     - SD on A after hold-off
+   * - 14
+     - SF on B after hold-off
+   * - 15
+     - SD on B after hold-off
+
+A command write reads the selector's toggle and writes its complement, and it waits while that E1 is being
+evaluated, so it never meets the selector's read of the same entry.
+
+Reset
+-----
+
+After ``rst_n`` rises the unit writes the identity map into all banks, clears every command and selector
+state, and answers no host access for 63 x ``N`` cycles. ``sel_o`` shows copy A squelched and lookups
+answer unequipped during that time.
+
+Verification
+------------
+
+``dv/unit/test_vc12_xc.py`` runs the unit in the harness ``dv/unit/cpd_vc12_xc_tb.sv``, which generates the
+timing and ``add_fs_i`` seven cycles after each frame start, answers the status ports from tables the test
+writes, records the last selection of every E1, and counts any ``sel_o.e1`` that is not ``trib_slot``
+delayed ``SNCP_LAT``. A Python model of the shadow and active tables gives the expected refusals,
+readbacks and lookups.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Contents
+   * - ``vc12_xc_tables``
+     - Access in the first cycle after reset, identity readback and lookups, every refusal, the same add
+       address twice in one frame, a direct swap refused and the three-step swap accepted, back-to-back
+       lookups across the flip (old map up to the ``add_fs_i`` cycle, new map after it), a write held by the
+       commit that lands in the shadow bank only, drop changes on ``sel_o``, and a reset in mid-traffic
+   * - ``sncp_selector``
+     - SF on A within one rotation, non-revertive hold, SF on B, both copies failed, wait-to-restore and its
+       cancellation by clear, hold-off with a short and a long defect, forced, lockout and manual commands
+       against SF, SD enable, SD on both copies, TIM with and without ``tim_sf``, disabled drops

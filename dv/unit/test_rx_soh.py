@@ -481,7 +481,7 @@ def run(n, seed, testcase=None):
     import cpd_sim
 
     name = f"rxline_soh_n{n}"
-    test_dir = cpd_sim.REPO / "build" / "rxline" / name
+    test_dir = cpd_sim.BUILD.parent / "rxline" / name
     test_dir.mkdir(parents=True, exist_ok=True)
     cpd_sim.run("cpd_rxline_tb", cpd_sim.rtl_files("rxline") + [HERE / "cpd_rxline_tb.sv"],
                 "test_rx_soh", name, n=n, seed=seed, testcase=testcase, test_dir=test_dir,

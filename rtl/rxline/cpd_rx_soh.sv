@@ -70,7 +70,7 @@ module cpd_rx_soh
   logic         at_dccr;
   logic         at_dccm;
   logic         in_rsoh;
-  logic         d_col;
+  logic         dcc_col;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -80,7 +80,7 @@ module cpd_rx_soh
     end
   end
 
-  assign d_col = (beat_q.pos.col == '0) || (beat_q.pos.col == col_t'(3 * N)) ||
+  assign dcc_col = (beat_q.pos.col == '0) || (beat_q.pos.col == col_t'(3 * N)) ||
       (beat_q.pos.col == col_t'(6 * N));
   assign in_rsoh = (beat_q.pos.row < row_t'(3)) && (beat_q.pos.col < col_t'(RSOH_COLS));
   assign at_b1 = beat_q.valid && (beat_q.pos.row == row_t'(1)) && (beat_q.pos.col == '0);
@@ -92,9 +92,9 @@ module cpd_rx_soh
   assign at_m1 = beat_q.valid && (beat_q.pos.row == row_t'(8)) &&
       (beat_q.pos.col == col_t'(COL_M1));
   assign at_j0 = beat_q.valid && (beat_q.pos.row == '0) && (beat_q.pos.col == col_t'(6 * N));
-  assign at_dccr = beat_q.valid && !lof_i && (beat_q.pos.row == row_t'(2)) && d_col;
+  assign at_dccr = beat_q.valid && !lof_i && (beat_q.pos.row == row_t'(2)) && dcc_col;
   assign at_dccm = beat_q.valid && !lof_i && (beat_q.pos.row >= row_t'(5)) &&
-      (beat_q.pos.row <= row_t'(7)) && d_col;
+      (beat_q.pos.row <= row_t'(7)) && dcc_col;
 
   // whole-frame tracking, so parity of a partial frame is never checked
   row_t prev_row;

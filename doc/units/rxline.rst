@@ -149,7 +149,8 @@ In frame, the hunt pattern is checked at its expected position once per frame. O
 ``oof_bad``-th errored pattern in a row (4 after reset). A pattern is errored when any of its bits differs.
 During OOF the alignment is kept and ``beat_o`` stays valid. The framer returns in frame at the
 ``if_good``-th correct pattern in a row at the kept alignment (2 after reset), or when the hunt, which runs
-during OOF, declares a new alignment. A new alignment starts at row 1, column 1 as above.
+during OOF, declares a new alignment. A new alignment starts at row 1, column 1 as above. A declaration on
+the alignment already held does not interrupt ``beat_o``.
 
 Frame periods are counted on a free-running counter of ``FRAME_CYCLES`` cycles. LOF is declared at the end
 of the ``lof_set``-th frame period of continuous OOF and cleared at the end of the ``lof_clr``-th frame

@@ -296,10 +296,15 @@ module cpd_rx_framer
   logic        fw_check;
   logic        fw_word_good;
   logic        fw_frame_end;
+  logic        realign;
 
   assign fw_check = fw_valid && (fw_row == '0) && (fw_col == col_t'(CHECK_COL));
   assign fw_word_good = match_c[fw_offset];
   assign fw_frame_end = (fw_row == row_t'(ROWS - 1)) && (fw_col == col_t'(COLS - 1));
+
+  // a declaration that lands on the alignment already held keeps the output running
+  assign realign = declare && !(fw_valid && (fw_offset == declare_offset) &&
+      (fw_row == row_t'(1)) && (fw_col == '0));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -432,7 +437,7 @@ module cpd_rx_framer
       beat_o <= '0;
     end else begin
       scr_state <= declare ? SCR_AFTER_B1 : scr_advance(scr_now, 1);
-      beat_o.valid <= fw_valid && !declare;
+      beat_o.valid <= fw_valid && !realign;
       beat_o.pos.fs <= (fw_row == '0) && (fw_col == '0);
       beat_o.pos.row <= fw_row;
       beat_o.pos.col <= fw_col;

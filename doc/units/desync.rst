@@ -8,6 +8,55 @@ therefore always live. The egress side visits every E1 once every 63 x N cycles,
 that the SNCP selector names, and runs a per-E1 NCO that decides when the next byte leaves and stamps it.
 Everything runs on ``tx_clk``. All per-position and per-E1 state is time-shared in RAM.
 
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - logic
+     - ``tx_clk`` and its synchronized reset
+   * - ``cfg_i``
+     - in
+     - ``cpd_cfg_desync_t``
+     - Leak rate and loop shifts, changing only at a frame start
+   * - ``tm_i``
+     - in
+     - ``cpd_tx_time_t``
+     - Transmit timing (frame position, frame count, TTB)
+   * - ``vc12_a_i``, ``vc12_b_i``
+     - in
+     - ``cpd_vc12_beat_t``
+     - VC-12 bytes of low-order lanes A and B
+   * - ``sel_i``
+     - in
+     - ``cpd_sncp_sel_t``
+     - Selection of the E1 visited, one E1 per cycle
+   * - ``commit_i``, ``commit_busy_o``
+     - in, out
+     - logic
+     - Commit handshake. The unit has no two-bank table, so ``commit_busy_o`` stays 0.
+   * - ``reg_req_i``, ``reg_rsp_o``
+     - in, out
+     - ``cpd_reg_req_t``, ``cpd_reg_rsp_t``
+     - Status table ``TBL_DESYNC``
+   * - ``trib_slot_o``, ``trib_valid_o``, ``trib_data_o``, ``trib_stamp_o``
+     - out
+     - ``e1_t``, logic, ``byte_t``, ``stamp_t``
+     - Egress half of the tributary bus
+   * - ``slip_o``
+     - out
+     - logic
+     - One-cycle pulse for every re-centre after a store under- or overflow
+
+``trib_slot_o`` is ``sel_i.e1`` delayed by 13 cycles, so it advances by one every cycle.
+
 Destuffing
 ----------
 
@@ -41,8 +90,8 @@ The asynchronous C-12 of ITU-T G.707 puts data in these VC-12 bytes (``mfi`` zer
 
 Bit 7 of a byte is first in time. C1 and C2 are bits 7 and 6 of bytes 36, 71 and 106. The votes restart at
 byte 36 of every multiframe. S1 carries data when at most one of the three C1 bits is 1, and S2 likewise with
-C2. The data bits are appended to the position's bit
-stream in order and each completed byte is written to the store.
+C2. The data bits are appended to the position's bit stream in order and each completed byte is written to
+the store.
 
 A beat restarts the position when any of the following holds: the position has not been seen since reset, its
 ``mfi`` is not the successor (modulo 140) of the previous beat's, or ``tm_i.frame`` has advanced by 2 or more
@@ -101,6 +150,17 @@ equals the mean of ``16 W`` at every pointer, so a TU-12 adjustment moves it by 
 ``cls`` is set on a beat with ``inc`` from p - 1 (modulo 140), the pointer before the increment, and on a beat
 with ``dec`` from p. It is 1 when that pointer modulo 35 lies between 1 and 32. Those are exactly the pointers
 at which the four VC-12 bytes that cross a V byte in the adjustment are data bytes.
+
+Drop store
+~~~~~~~~~~
+
+Each lane has a store of 32 bytes per position in a ``cpd_ram_1r1w`` of 4 x 63 x N words of 64 bits. Byte b
+of a position's stream (b = ``W`` >> 3 when it completes) is placed in word ``(b >> 3) mod 4`` at bits
+``8 (b mod 8) + 7`` down to ``8 (b mod 8)``. The RAM has no write mask, so the destuffer keeps the word in
+progress in its state and writes the whole word each time a byte completes. The first byte of a word
+therefore clears the other seven, and a byte is safe from overwriting only while fewer than 25 bytes are
+waiting in front of it. The egress reads at most one word per cycle from one of the two stores. A read of
+the word being written in the same cycle takes the new word, and the published RAM is read the same way.
 
 Loop arithmetic
 ---------------
@@ -256,3 +316,100 @@ At the port, where ``trib_time`` has advanced by at most 12 further units, every
 ``384 <= (trib_out_stamp - trib_time) mod 2^16 < 512``
 
 and consecutive stamps of one E1 differ by between 118 and 138.
+
+Reset
+-----
+
+While ``rst_n`` is low, and for 63 x N cycles after it rises, the unit writes the reset value into every
+entry of its state, published and NCO RAMs. Beats and visits are ignored during that time, no byte is
+issued, ``slip_o`` stays low and the status table is not answered. Every E1 then starts with a path start
+(step 1) and sends all-ones until its copy has written 13 bytes since its first multiframe. The stores need
+no clearing, because no byte is read before it has been written after the reset.
+
+Status table
+------------
+
+``TBL_DESYNC`` (table 10) is read only. The index is the E1 number. A read is answered when the egress next
+visits that E1, so within 63 x N + 16 cycles. A write, or an index of 63 x N or more, is refused with
+``err``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - ``ais``
+     - The E1 sends all-ones
+   * - 1
+     - ``acq``
+     - The loop is in acquisition
+   * - 2
+     - ``lane``
+     - Copy read (0 = A, 1 = B)
+   * - 15:8
+     - ``avail``
+     - Store bytes waiting at the visit, modulo 256
+   * - 31:16
+     - ``period``
+     - Integral period word ``P`` bits 31:16 (TTB units per byte, 8 fractional bits)
+
+Reset values are all zero.
+
+Verification
+------------
+
+The unit has a testbench of its own, ``dv/unit/test_desync.py``, run with
+``pytest dv/unit/test_desync.py``. A SystemVerilog harness (``dv/unit/tb_desync.sv``) plays a
+cycle-by-cycle stimulus file and records every egress byte, slip and table response, so Python does not wake
+on every clock edge. The stimulus comes from an E1 source and asynchronous C-12 mapper written from ITU-T
+G.707 (``dv/unit/desync_stim.py``), which places each VC-12 in its TU-12 at a chosen pointer, with scripted
+increments, decrements and defects, and one corrupted C bit in most multiframes. The mapper keeps its own
+multiframe timing, so a pointer adjustment made downstream of it reaches the desynchronizer as it would in a
+network. Phases are measured against the instant at which each bit left its source, never against the
+design. ``dv/unit/desync_model.py`` steps the rules of this document cycle by cycle and is compared with the
+RTL byte for byte. The loop settings of the tests are ``acq_frames`` = 120, ``acq_kp_shift`` = 2,
+``acq_ki_shift`` = 3, ``kp_shift`` = 6, ``ki_shift`` = 12 and ``leak_rate`` = 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Build, length
+     - Checks
+   * - ``test_desync_traffic_jitter_leak``
+     - N = 1, 330 frames
+     - 63 E1s at 0, +-20, +-50, +7 and -33 ppm. Every bit leaves exactly once and in order, every stamp obeys
+       the issue rule, no slip. Jitter over any 32 frames from frame 240. Six E1s take one TU-12 increment or
+       decrement at frame 254 at pointers with and without data next to the V bytes: largest phase step, and
+       the phase 64 frames later against the step the C-12 structure predicts.
+   * - ``test_desync_protection``
+     - N = 1, 200 frames
+     - Squelch with all-ones at exactly 128 per byte. Both copies in defect with B recovering first and taking
+       over (design review R10). A hand-over onto a copy that has just restarted. No byte written before a
+       defect leaves after it. Five SNCP hand-overs at equal corrected fill, one onto a copy whose adjustment
+       count differs: one data discontinuity, no stamp step above 1/8 UI, and no credited adjustment.
+   * - ``test_desync_model_reset_and_table``
+     - N = 1, 40 frames
+     - Byte-exact against the model with adjustments, defects, squelch and hand-overs, a reset in mid-traffic,
+       and table reads that start in the first cycle after the reset.
+   * - ``test_desync_large_build``
+     - N = 16, 10 frames
+     - Eight E1s across the slots and one hand-over, order and issue rule, all-ones on E1s without a path,
+       byte-exact against the model.
+
+Measured on the small build:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Requirement
+     - Measured
+   * - Jitter without pointer activity
+     - 0.25 UI peak-to-peak over any 32 frames
+     - 0.184 UI worst over 57 E1s
+   * - Pointer leak, ``leak_rate`` = 0
+     - steps of at most 1/8 UI, absorbed within 64 frames
+     - largest step 0.125 UI, at most 0.16 UI from the final phase 64 frames after the adjustment

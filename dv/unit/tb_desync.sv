@@ -167,8 +167,9 @@ module tb_desync
         $fwrite(fd_out, "R %0d %0d %0d %0d %0d\n", cyc, reg_req.index, reg_req.write, reg_rsp.err,
                 reg_rsp.rdata);
       end
-      if (since_reset > 2 * int'(E1S) + 40 && int'(trib_slot) != (int'(last_slot) + 1) % int'(E1S)) begin
+      if (rst_n && since_reset > 2 * int'(E1S) + 40 && int'(trib_slot) != (int'(last_slot) + 1) % int'(E1S)) begin
         slot_errors <= slot_errors + 1;
+        $fwrite(fd_out, "X %0d %0d %0d\n", cyc, trib_slot, last_slot);
       end
       last_slot   <= trib_slot;
       since_reset <= rst_n ? since_reset + 1 : 0;

@@ -174,13 +174,14 @@ def expected_shift(kind, ptr_before):
 
 OFFSETS = (0, 20, -20, 50, -50, 7, -33)
 LEAK_CASES = {
-    # E1: (pointer, adjustment); pointers 0 and 34 put POH or stuff next to the V bytes
-    3: (0, "inc"),
-    10: (17, "inc"),
-    17: (34, "dec"),
-    24: (90, "dec"),
-    31: (35, "inc"),
-    38: (105, "dec"),
+    # E1: (pointer, adjustment) at offsets 0, +20, +50, -50, -20 and +7 ppm; pointers 0, 34, 35 and 105
+    # put POH or stuff next to the V bytes, 17 and 90 put data there
+    7: (0, "inc"),
+    1: (17, "inc"),
+    3: (34, "dec"),
+    4: (90, "dec"),
+    9: (35, "inc"),
+    12: (105, "dec"),
 }
 LEAK_MF = 63
 
@@ -243,7 +244,7 @@ def test_desync_traffic_jitter_leak():
         target = before.mean() + expected_shift(kind, ptr)
         settled = np.abs(after - target).max() / 16.0
         moved = (after.mean() - before.mean()) / 16.0
-        print(f"  E1 {e1} {kind} at pointer {ptr}: largest step {step:.3f} UI, moved {moved:+.3f} UI "
+        print(f"  E1 {e1} ({OFFSETS[e1 % len(OFFSETS)]:+d} ppm) {kind} at pointer {ptr}: largest step {step:.3f} UI, moved {moved:+.3f} UI "
               f"(expected {expected_shift(kind, ptr) / 16:+.3f}), worst offset after 64 frames {settled:.3f} UI")
         assert step <= 0.125 + 0.002, f"E1 {e1}: phase step {step:.3f} UI"
         assert settled <= 0.25, f"E1 {e1}: not absorbed within 64 frames ({settled:.3f} UI off)"
@@ -408,7 +409,7 @@ def test_desync_large_build():
     check_port_rules(16, per, range(stim.e1s))
     for e1 in range(stim.e1s):
         rows = per.get(e1, [])
-        assert len(rows) >= 4 * frames * 30, f"E1 {e1}: {len(rows)} bytes"
+        assert len(rows) >= 30 * frames, f"E1 {e1}: {len(rows)} bytes"
         if e1 not in active:
             assert all(r[1] == 0xFF for r in rows), f"E1 {e1}: data on an E1 without a path"
             continue

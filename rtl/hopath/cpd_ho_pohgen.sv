@@ -305,10 +305,19 @@ module cpd_ho_pohgen
   assign commit_busy_o = tbl_busy || exp_busy_i[0] || exp_busy_i[1];
 
 `ifndef SYNTHESIS
+  // the position check starts once the pipeline holds only post-reset beats
+  int unsigned since_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_reset <= 0;
+    end else if (since_reset < POHGEN_LAT) begin
+      since_reset <= since_reset + 1;
+    end
+  end
+
   a_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n, POHGEN_LAT
-  ) |-> beat_o.pos == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) since_reset == POHGEN_LAT |-> beat_o.pos == $past(
       beat_i.pos, POHGEN_LAT
   ));
   a_one_answer :

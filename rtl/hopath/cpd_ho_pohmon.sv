@@ -603,16 +603,23 @@ module cpd_ho_pohmon
   end
 
 `ifndef SYNTHESIS
+  // the position check starts once the pipeline holds only post-reset beats
+  int unsigned since_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_reset <= 0;
+    end else if (since_reset < POHMON_LAT) begin
+      since_reset <= since_reset + 1;
+    end
+  end
+
   a_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n, POHMON_LAT
-  ) |-> beat_o.pos == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) since_reset == POHMON_LAT |-> beat_o.pos == $past(
       beat_i.pos, POHMON_LAT
   ));
   a_data_through :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n, POHMON_LAT
-  ) |-> beat_o.data == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) since_reset == POHMON_LAT |-> beat_o.data == $past(
       beat_i.data, POHMON_LAT
   ));
   a_cnt_on_fs :

@@ -37,6 +37,7 @@ module cpd_ho_trace_tbl #(
   logic                      flip_pending;
   logic                      host_done;
   logic                      host_gap;
+  logic                      rd_clearing;
 
   logic                      flip;
   logic                      read_bank;
@@ -105,7 +106,16 @@ module cpd_ho_trace_tbl #(
       .rdata_o(ram_rdata)
   );
 
-  assign rd_data_o = ram_rdata;
+  // reads that overtake the clear after reset see the reset value
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_clearing <= 1'b1;
+    end else if (rd_en_i) begin
+      rd_clearing <= (copy_state == COPY_CLEAR);
+    end
+  end
+
+  assign rd_data_o = rd_clearing ? 8'h00 : ram_rdata;
 
   // bank flip and copy-back
   always_ff @(posedge clk or negedge rst_n) begin

@@ -271,12 +271,21 @@ module cpd_vc4_xc
   assign b_o  = out_q[2];
 
 `ifndef SYNTHESIS
+  // the position check starts once the pipeline holds only post-reset beats
+  int unsigned since_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_reset <= 0;
+    end else if (since_reset < XC_LAT) begin
+      since_reset <= since_reset + 1;
+    end
+  end
+
   /* verilator lint_off TICKCOUNT */
   // a simulation-only delay line of XC_LAT positions
   a_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n, XC_LAT
-  ) |-> tx_o.pos == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) since_reset == XC_LAT |-> tx_o.pos == $past(
       tm_i.pos, XC_LAT
   ));
   /* verilator lint_on TICKCOUNT */

@@ -1,4 +1,4 @@
-"""Mapper unit test: E1 sources on the ingress bus, an identity add table, and an independent demapper."""
+"""Unit test of the mapper."""
 
 import os
 import random
@@ -184,7 +184,7 @@ class Bench:
         return POSITION[fpos] | low
 
     def ingress(self, cycle):
-        """Visit of this cycle, and whether the mapper takes it by the documented rules."""
+        """Ingress word of this cycle; bytes the mapper takes by the documented rules are recorded."""
         if cycle in self.break_at:
             self.slot_offset = (self.slot_offset + self.break_at[cycle]) % E1S
         slot = (cycle + self.slot_offset) % E1S
@@ -289,7 +289,7 @@ def reset(bench, length=5):
     bench.at(bench.cycle + length, release)
 
 
-# demapper ----------------------------------------------------------------------------------
+# demapper
 
 class Vc12:
     def __init__(self, frame, ndf, ptr, ss):

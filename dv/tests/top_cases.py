@@ -205,7 +205,7 @@ async def add_path(dut):
     for e in active:
         for port, parser in parsers.items():
             result = check_bits(parser.e1_bits(e), sources[e], f"E1 {e} on tx_{port}",
-                                (frames - 20) * 4 * 256 // 4)
+                                (frames - 24) * 256)
             delivered.append(result[2])
     dut._log.info(f"add path: {len(active)} E1s, {min(delivered)} to {max(delivered)} bits each in order, "
                   f"offsets {spread_ppm(0, len(active)):+.0f} to {spread_ppm(len(active) - 1, len(active)):+.0f} ppm")

@@ -9,6 +9,20 @@ from cocotb_tools.runner import get_results, get_runner  # noqa: E402
 
 HERE = Path(__file__).resolve().parent
 HARNESS = cpd_sim.REPO / "dv" / "tb" / "cpd_tb_top.sv"
+HARNESS_VLT = cpd_sim.REPO / "dv" / "tb" / "cpd_tb_top.vlt"
+
+
+class _Verilator(type(get_runner("verilator"))):
+    """Verilator runner that makes only the harness public.
+
+    With every design signal public the Verilator front end of the whole block runs out of memory, and Python
+    needs nothing below the harness.
+    """
+
+    def _build_command(self):
+        commands = super()._build_command()
+        commands[0] = [arg for arg in commands[0] if arg != "--public-flat-rw"]
+        return commands
 
 
 def sources(n):
@@ -33,13 +47,13 @@ def build(n):
     build_dir = cpd_sim.BUILD / f"top_n{n}"
     stamp = build_dir / "built.stamp"
     files = sources(n)
-    newest = max(Path(f).stat().st_mtime for f in files)
+    newest = max(Path(f).stat().st_mtime for f in files + [HARNESS_VLT, Path(__file__)])
     with open(cpd_sim.BUILD / f"top_n{n}.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         if not stamp.exists() or stamp.stat().st_mtime < newest:
-            runner = get_runner("verilator")
+            runner = _Verilator()
             runner.build(
-                sources=[str(f) for f in files],
+                sources=[str(HARNESS_VLT)] + [str(f) for f in files],
                 hdl_toplevel="cpd_tb_top",
                 build_dir=build_dir,
                 defines={"CPD_N": n},
@@ -52,10 +66,11 @@ def build(n):
 
 def run(testcase, n=1, seed=1, frames=400, plusargs=()):
     build_dir = build(n)
-    runner = get_runner("verilator")
+    runner = _Verilator()
     results = runner.test(
         test_module="top_cases",
         hdl_toplevel="cpd_tb_top",
+        hdl_toplevel_lang="verilog",
         testcase=testcase,
         seed=seed,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}",

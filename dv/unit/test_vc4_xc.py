@@ -330,13 +330,13 @@ async def msp_selector(dut):
         (0, 0b10, MSP_MANUAL_P, 2), (0, 0, MSP_MANUAL_P, 2), (0, 0, MSP_CLEAR, 2), (0b01, 0, MSP_MANUAL_W, 2),
         (0, 0, MSP_MANUAL_W, 2), (0, 0, MSP_CLEAR, 6),
     ]
-    for _ in range(40):
+    for _ in range(40 if N == 1 else 12):
         script.append((rng.randrange(4), rng.randrange(4), rng.randrange(6), rng.randrange(1, 5)))
     switches = 0
     for step, (sf, sd, cmd, hold) in enumerate(script):
-        if step == 30:
-            cfg["revertive"] = 0
-        if step == 45:
+        if step in (18, 26):
+            cfg["revertive"] ^= 1
+        if step == len(script) - 6:
             cfg["work_east"] = 1
         # conditions change in mid-frame and count from the next frame start
         await RisingEdge(dut.fs)

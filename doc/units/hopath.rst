@@ -1,0 +1,292 @@
+High-order path
+===============
+
+The high-order path consists of three transmit-domain units. The POH generator (``cpd_ho_pohgen``) writes
+the path overhead and the AU-4 pointer of the N add VC-4s that the mapper builds. One POH monitor
+(``cpd_ho_pohmon``) per line checks the VC-4s that leave the line's pointer processor, labels every
+payload byte with its TU-12 frame phase and raises path squelch. The VC-4 cross-connect (``cpd_vc4_xc``)
+moves whole AU-4 slots between the west, east and add streams and the transmit and drop outputs, and it
+contains the 1+1 MSP selector (``cpd_msp_sel``). The expected and transmitted J1 traces are kept in
+``cpd_ho_trace_tbl``, a two-bank table on one single-port RAM.
+
+Every unit passes the position of each byte through with a fixed latency and changes only data, flags and
+side-band fields.
+
+.. list-table:: Latency
+   :header-rows: 1
+
+   * - Unit
+     - Output position
+   * - POH generator
+     - ``beat_i.pos`` delayed ``POHGEN_LAT`` (4) cycles
+   * - POH monitor
+     - ``beat_i.pos`` delayed ``POHMON_LAT`` (4) cycles, data unchanged
+   * - VC-4 cross-connect
+     - ``tm_i.pos`` delayed ``XC_LAT`` (N + 2) cycles on all three outputs
+
+POH generator
+-------------
+
+The generator recognises the POH column of each add VC-4 by its label (``pl`` set and ``side.vc4_col`` 0)
+and the pointer row by ``hptr``. Every other byte, and every label, passes through unchanged.
+
+.. list-table:: Bytes written in each add VC-4
+   :header-rows: 1
+
+   * - Byte
+     - Value
+   * - J1
+     - Byte p of the slot's transmit trace, where p advances by one at every frame start and wraps at 16,
+       or at 64 when ``cfg.ho.j1_len64`` is set. The first frame after reset sends byte 0.
+   * - B3
+     - BIP-8 over every byte of the previous VC-4 of the slot as sent, inverted when ``cfg.ho.b3_inv`` has
+       the slot's bit set. The first frame after reset sends 0x00.
+   * - C2
+     - ``cfg.ho.c2_tx``
+   * - G1
+     - REI in bits 1 to 4, RDI in bit 5, bits 6 to 8 zero (see below)
+   * - H4
+     - 0xFC plus the TU-12 frame phase of the next frame, where the phase of this frame is the mapper's
+       ``side.mf`` label of the H4 byte
+   * - F2, F3, K3, N1
+     - 0x00
+   * - H1, H2
+     - Pointer 522 with SS = 10, so 0x6A and 0x0A, and NDF (0x9A) in the first frame after reset
+   * - Y bytes, 1* bytes, H3
+     - 0x9B, 0xFF and 0x00
+
+G1 of add VC-4 k reports the VC-4 that the cross-connect drops into copy A slot k. The source is read as
+the G1 byte is written. It is the line and slot named by ``cfg.xc_a[k]``, where ``XC_MSP`` stands for the
+line that ``msp_east_i`` selects. A source of ``XC_ADD``, ``XC_UNEQ`` or a slot number of N or above has no
+line, so G1 carries REI 0 and RDI 0.
+
+The REI is drawn from a pending count per add slot. Each frame the latest B3 error count from the source
+monitor (``cnt_i``) is added to it, REI is the smaller of the pending count and 8, and REI is subtracted.
+A count is used once, because the generator remembers the sequence number of the monitor frame it last
+took. When the source differs from the one used for the previous G1 of that slot, the pending count is
+cleared and the source's latest count is dropped, so the first G1 after a change carries REI 0. That count
+covers a frame before the change, and adding it would report errors the path never carried. RDI is set
+while the source slot's status shows AU-AIS, AU-LOP, TIM or UNEQ.
+
+POH monitor
+-----------
+
+The monitor treats each AU-4 slot separately. All per-slot state is held in flops, because it is
+touched at most at every POH byte and there are only N slots.
+
+B3 and REI
+~~~~~~~~~~
+
+The BIP-8 is accumulated over every byte labelled ``pl`` from one J1 to the next, so it covers exactly the
+bytes of a VC-4 whatever the pointer does. The B3 byte of a frame is compared with the parity of the
+previous frame, and the number of differing bits is the B3 error count. The first frame after reset or
+after AU-AIS is not checked. The G1 REI value is counted when it lies between 0 and 8, and values 9 to 15
+count as 0.
+
+``cnt_o`` holds, per slot, the B3 errors and REI seen in one frame of the monitor's own stream, each
+saturating at 15. ``cnt_valid_o`` is a one-cycle pulse in the cycle in which ``beat_o.pos.fs`` is 1, and
+it carries the counts of the frame that has just ended.
+
+Trace, signal label and RDI
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The received J1 byte is placed by its own content. In 16-byte mode a byte with bit 1 (the MSB) set is byte
+0, and in 64-byte mode the byte after a CR (0x0D) that is LF (0x0A) is byte 63. Any other byte follows the
+previous one of the slot. Each byte is written to the capture RAM at its place and compared with the
+expected trace of the slot. A trace period ends on byte 15 (or 63). TIM is declared after 3 consecutive
+periods with at least one mismatch and cleared after 3 consecutive clean periods. ``sts_o.tim`` shows it
+only while ``cfg.ho.tim_en`` is set. The expected trace holds the whole trace, the marker byte with its
+CRC-7 included.
+
+C2 is accepted when the same value arrives in 5 consecutive frames. UNEQ is an accepted C2 of 0x00. PLM
+is an accepted C2 that is neither 0x00 nor ``cfg.ho.c2_exp``. No PLM is raised when the accepted or the
+expected label is 0x01 (equipped, non-specific). RDI (G1 bit 5) changes state after 5 consecutive frames
+that carry the other value.
+
+H4 multiframe
+~~~~~~~~~~~~~
+
+H4 of VC-4 frame k carries the phase of frame k + 1 in its two LSBs. An H4 value is in sequence when it
+is one more (modulo 4) than the H4 value of the previous frame, and every H4 that is not in sequence is a
+sequence error. The phase annotated on the next frame is the received value when it is in sequence, and
+otherwise the current phase plus one. A single corrupted H4 therefore causes two sequence errors and no
+change of phase, and a jump of the phase is followed after one frame. LOM is declared after 4
+consecutive frames with a sequence error and cleared after 2 consecutive frames in sequence.
+
+Every payload byte leaves with ``side.mf`` set to the phase of the VC-4 frame it belongs to. The phase of
+a frame takes effect on its J1 byte. ``side.mf_valid`` is set once two consecutive H4 values have been in
+sequence, and cleared during LOM, during AU-AIS and after reset.
+
+Squelch and status
+~~~~~~~~~~~~~~~~~~
+
+``side.squelch`` is raised on every ``pl`` and ``hptr`` byte of a slot while any of the following holds:
+TIM with ``cfg.ho.ais_on_tim`` (and ``tim_en``), UNEQ with ``cfg.ho.ais_on_uneq``, PLM, or LOM. An input
+squelch is passed on. The low-order lanes then treat every TU-12 of the VC-4 as TU-AIS.
+
+.. list-table:: ``sts_o`` per slot
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``ais``
+     - The slot's last byte outside the SOH carried ``side.au_ais``
+   * - ``lop``
+     - Always 0, because the pointer processor delivers LOP as AU-AIS
+   * - ``tim``, ``uneq``, ``plm``, ``rdi``, ``lom``
+     - The defects above, all 0 while ``ais`` is set
+   * - ``concat``
+     - The slot carries the concatenation indication
+
+While a slot carries AU-AIS its B3, trace, label, RDI and H4 detectors restart from their reset state.
+
+Concatenation
+~~~~~~~~~~~~~
+
+A slot whose H1 and H2 carry the concatenation indication (NDF 1001, pointer bits 9 and 8 set, H2 0xFF)
+belongs to the group that starts at the nearest lower slot without it. Slot 0 always starts a group. The
+group is checked once, at its first slot, with B3 compared against the parity of all its slots' bytes.
+Member slots report no counts, carry no ``mf_valid`` and show the status and squelch of their group.
+
+VC-4 cross-connect
+------------------
+
+Each input (west, east, add) is written into a buffer of two column groups of N bytes, one group being
+filled while the other is read. The read side runs N cycles behind the write side, so output slot j in
+column group g takes the byte written at slot s of the same group from the bank that was filled one group
+earlier. Any slot map is therefore served, including a fully reversed one. Two registers follow the read.
+
+.. list-table:: Source of an output slot
+   :header-rows: 1
+
+   * - ``src``
+     - Bytes of the output slot
+   * - ``XC_WEST``, ``XC_EAST``, ``XC_ADD``
+     - Slot ``slot`` of that input, with flags and side band
+   * - ``XC_MSP``
+     - Slot ``slot`` of the line that the MSP selector has chosen for this frame
+   * - ``XC_UNEQ``, a code above 4, or a slot of N or above
+     - An unequipped VC-4 made in the cross-connect: pointer 522 with the fixed bytes, every VC-4 byte 0x00
+       and labelled, J1 flagged, ``side.squelch`` set
+
+SOH positions (rows 0 to 2 and 4 to 8 of columns below 9N) belong to no slot, so all three outputs carry
+the add input's bytes there. Row 3 of those columns is moved with its slot, so the H1, H2 and H3 bytes of
+the source slot arrive with it and per-slot AU-AIS follows the source.
+
+The source tables of all three outputs are taken from ``cfg_tx_i``, ``cfg_a_i``, ``cfg_b_i`` and the MSP
+selection at the frame start of the read side, and they stay fixed for the whole output frame. An output
+slot whose source differs from the previous frame's (by configuration or by an MSP switch) has
+``side.renew`` set on every byte of that frame. On the transmit output, the H1 of such a slot also carries
+NDF (1001) with the new source's pointer, unless it is all ones (AU-AIS) or a concatenation indication.
+The first frame after reset counts as a change for every slot. Before that frame the outputs carry only
+positions.
+
+MSP selector
+------------
+
+The selector chooses between the working line (west, or east when ``cfg_msp.work_east`` is set) and the
+protection line. It evaluates its requests at every frame start of the cross-connect's input
+(``tm_i.pos.fs``). ``msp_east_o`` changes on the following clock edge only, and ``msp_switch_o`` pulses for
+one cycle in the same cycle. The new selection holds for the output frame that begins with that frame
+start, so a defect declared on a line moves the selection within one frame.
+
+.. list-table:: Request priority, highest first
+   :header-rows: 1
+
+   * - Request
+     - Selection
+   * - ``enable`` clear, lockout or forced to working
+     - Working
+   * - Forced to protection
+     - Protection
+   * - SF on exactly one line
+     - The other line
+   * - SD on exactly one line
+     - The other line
+   * - Manual to protection or to working
+     - As commanded
+   * - None, selection on protection after SF or SD, revertive
+     - Protection during wait-to-restore, then working
+   * - None, selection on protection after a command, revertive
+     - Working
+   * - None, non-revertive
+     - Unchanged
+
+When SF (or SD) is present on both lines the selection does not move. Wait-to-restore starts at the first
+frame start without a request and counts ``wtr_frames`` frame starts. The selector returns to working at
+the frame start ``wtr_frames`` frames later (at once when ``wtr_frames`` is 0). Any request stops the
+count. After reset the selection is working and west.
+
+Tables
+------
+
+The generator serves three table numbers on its host port and passes the expected trace and the status
+requests to the monitor of the line named by index bit 10, on ports added for that purpose
+(``exp_req_o``, ``exp_rsp_i``, ``exp_busy_i``). Fields not named are 0 and must be written as 0, and an
+index outside the ranges below is refused with ``err``.
+
+.. list-table:: Table layout
+   :header-rows: 1
+
+   * - Table
+     - Index
+     - Data
+     - Access
+   * - ``TBL_J1_TX`` (6)
+     - bits 5:0 byte, 9:6 slot
+     - bits 7:0 trace byte
+     - read and write, two banks, reset 0x00
+   * - ``TBL_J1_EXP`` (7), bit 11 = 0
+     - bits 5:0 byte, 9:6 slot, 10 line
+     - bits 7:0 expected byte
+     - read and write, two banks, reset 0x00
+   * - ``TBL_J1_EXP`` (7), bit 11 = 1
+     - bits 5:0 byte, 9:6 slot, 10 line
+     - bits 7:0 captured byte
+     - read only, reset 0x00
+   * - ``TBL_HO_STS`` (13)
+     - bits 3:0 slot, 10 line
+     - bits 7:0 ``sts_o`` of the slot, 15:8 accepted C2, 31:16 H4 sequence errors (wrapping)
+     - read only
+
+Writes and reads of the two-bank tables go to the shadow bank. After ``commit_i`` the banks swap at the
+next frame start on the reader's own stream (the generator's ``beat_i`` and each monitor's ``beat_i``),
+and the new active bank is copied into the shadow bank. ``commit_busy_o`` is high from the commit cycle
+until every flip and copy is done, and writes wait while it is high. After reset both banks are cleared,
+which takes 2 x 64 x N cycles, and every access waits for the clear. A trace byte read during the clear
+is 0x00. Each access is answered with ``ready`` for one cycle, one cycle after the RAM access, and the
+answer to a refused access comes one cycle after the request.
+
+Verification
+------------
+
+Both tests run in both builds with assertions on and start from random initial state.
+
+.. list-table:: Unit tests
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``dv/unit/test_ho_poh.py``
+     - The generator feeds both monitors through a harness that flips chosen bits. A Python model of the
+       add VC-4s gives every POH byte, H1 and H2, the B3 error and REI counts of both monitors and the
+       annotated phase and squelch of every frame. Covered are J1 from the table after a commit and the
+       capture read-back, B3 errors on either line, REI with its reload across changes to east, to MSP
+       and across an MSP switch, inverted B3, a single bad H4, a two-frame phase jump, a stuck H4 into
+       and out of LOM with the H4 error count, PLM, UNEQ with RDI returned through G1, TIM with RDI,
+       refused accesses, and a reset in mid-frame with a table write in the first cycle after it.
+   * - ``dv/unit/test_vc4_xc.py``
+     - Every byte of all three outputs is compared with a model of the three input streams (different
+       pointers per input) over 12 frames: identity map, reversed slot map (at N = 16 slot 15 to slot 0
+       and back, in all three directions), unequipped output, AU-AIS and squelch in the side band, an
+       MSP-selected drop switching on west SF, NDF and renew on change, and reset in mid-frame. A second
+       test runs 56 MSP steps (28 in the large build) (scripted and random SF, SD and commands, revertive and not, both working
+       lines, a reset alone) against a model of the priority rules, checking the selection and the
+       one-cycle switch pulse at every frame start.
+
+Limitations
+~~~~~~~~~~~
+
+The monitor cannot tell AU-LOP from AU-AIS, because the stream carries only AU-AIS, so ``sts_o.lop`` is
+always 0. The concatenation rules of the monitor are not covered by a test. The 64-byte trace mode is
+implemented but not tested.

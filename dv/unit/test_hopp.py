@@ -167,17 +167,15 @@ class Au4Source:
         return out
 
 
-def decode_word(w):
-    return {
-        "data": w & 0xFF,
-        "col": (w >> 8) & 0x1FF,
-        "row": (w >> 17) & 0xF,
-        "pl": (w >> 21) & 1,
-        "j1": (w >> 22) & 1,
-        "ais": (w >> 23) & 1,
-        "hptr": (w >> 24) & 1,
-        "soh": (w >> 25) & 1,
-    }
+W_PL = 1 << 21
+W_J1 = 1 << 22
+W_AIS = 1 << 23
+W_HPTR = 1 << 24
+W_SOH = 1 << 25
+
+
+def label_of(w):
+    return ((w >> 17) & 0xF) * 261 + ((w >> 8) & 0x1FF)
 
 
 class SlotReader:
@@ -203,40 +201,38 @@ class SlotReader:
     def issue(self, frame, kind):
         self.issues.append((frame, kind))
 
-    def read_frame(self, frame, words):
-        """words: 2430 capture words of this slot for one output frame."""
-        beats = [decode_word(w) for w in words]
+    def read_frame(self, frame, beats):
+        """beats: 2430 capture words of this slot for one output frame."""
         payload = []
 
         # rows 0-2 belong to the previous window
         for r in range(3):
             for c in range(9, COLS):
-                g = r * COLS + c
-                q = (r + 6) * 261 + (c - 9)
-                self._check_cell(frame, beats[g], q, self.window_ptr, None)
-                if beats[g]["pl"]:
-                    payload.append(beats[g])
+                w = beats[r * COLS + c]
+                self._check_cell(frame, w, (r + 6) * 261 + (c - 9), self.window_ptr, None)
+                if w & W_PL:
+                    payload.append(w)
 
         # pointer bytes
         h1 = beats[3 * COLS + 0]
         h2 = beats[3 * COLS + 3]
         kind = None
-        if h1["ais"]:
+        if h1 & W_AIS:
             self.ais_frames.add(frame)
             for c in range(9):
-                b = beats[3 * COLS + c]
-                if b["data"] != 0xFF or b["pl"]:
+                w = beats[3 * COLS + c]
+                if w & 0xFF != 0xFF or w & W_PL:
                     self.issue(frame, "ais-pointer")
             self.window_ptr = None
             self.ptr = None
         elif self.lead is not None:
-            if (h1["data"], h2["data"]) != (0x93, 0xFF):
+            if (h1 & 0xFF, h2 & 0xFF) != (0x93, 0xFF):
                 self.issue(frame, "concat-indication")
             self.window_ptr = self.lead.window_ptr
             kind = self.lead.frame_event
         else:
-            flag = h1["data"] >> 4
-            value = ((h1["data"] & 3) << 8) | h2["data"]
+            flag = (h1 >> 4) & 0xF
+            value = ((h1 & 3) << 8) | (h2 & 0xFF)
             if flag == 0b1001 and value < UNITS:
                 kind = "ndf"
                 self.ptr = value
@@ -257,7 +253,7 @@ class SlotReader:
                 kind = "bad"
                 self.issue(frame, "pointer-word")
             self.window_ptr = self.ptr
-            if (beats[3 * COLS + 1]["data"], beats[3 * COLS + 2]["data"]) != (0x9B, 0x9B):
+            if (beats[3 * COLS + 1] & 0xFF, beats[3 * COLS + 2] & 0xFF) != (0x9B, 0x9B):
                 self.issue(frame, "y-bytes")
             if kind in ("ndf", "inc", "dec"):
                 self.events.append((frame, kind))
@@ -265,74 +261,74 @@ class SlotReader:
 
         # H3 and the window of this frame
         for i in range(3):
-            b = beats[3 * COLS + 6 + i]
+            w = beats[3 * COLS + 6 + i]
             if kind == "dec":
-                self._check_cell(frame, b, -3 + i, self.window_ptr, kind)
-                if b["pl"]:
-                    payload.append(b)
-            elif b["pl"] and self.window_ptr is not None:
+                self._check_cell(frame, w, -3 + i, self.window_ptr, kind)
+                if w & W_PL:
+                    payload.append(w)
+            elif w & W_PL and self.window_ptr is not None:
                 self.issue(frame, "h3-payload")
         for r in range(3, 9):
             for c in range(9, COLS):
-                g = r * COLS + c
-                q = (r - 3) * 261 + (c - 9)
-                self._check_cell(frame, beats[g], q, self.window_ptr, kind)
-                if beats[g]["pl"]:
-                    payload.append(beats[g])
+                w = beats[r * COLS + c]
+                self._check_cell(frame, w, (r - 3) * 261 + (c - 9), self.window_ptr, kind)
+                if w & W_PL:
+                    payload.append(w)
         for r in range(9):
             for c in range(9):
-                b = beats[r * COLS + c]
-                if r != 3 and not b["soh"]:
+                w = beats[r * COLS + c]
+                if r != 3 and not w & W_SOH:
                     self.issue(frame, "soh-flag")
-                if r == 3 and not b["hptr"]:
+                if r == 3 and not w & W_HPTR:
                     self.issue(frame, "hptr-flag")
         self._match(frame, payload)
         self.out_frames.append(frame)
 
-    def _check_cell(self, frame, b, q, ptr, kind):
-        if b["ais"]:
-            if b["data"] != 0xFF or b["pl"]:
+    def _check_cell(self, frame, w, q, ptr, kind):
+        if w & W_AIS:
+            if w & 0xFF != 0xFF or w & W_PL:
                 self.issue(frame, "ais-payload")
             self.expect = None
             return
         if ptr is None:
-            if b["pl"]:
+            if w & W_PL:
                 self.issue(frame, "payload-without-pointer")
             return
         if kind == "inc" and 0 <= q < 3:
-            if b["pl"]:
+            if w & W_PL:
                 self.issue(frame, "stuff-as-payload")
             return
-        if not b["pl"]:
+        if not w & W_PL:
             self.issue(frame, "gap")
             return
         v = (q - 3 * ptr) % VC4
-        if (b["row"], b["col"]) != divmod(v, 261):
+        if label_of(w) != v:
             self.issue(frame, "label")
-        if b["j1"] != (v == 0):
+        if bool(w & W_J1) != (v == 0):
             self.issue(frame, "j1-flag")
 
     def _match(self, frame, payload):
         log_i = self.source.log_i[self.slot]
         index = self.source.index[self.slot]
+        slot = self.slot
         k = 0
         while k < len(payload):
-            b = payload[k]
-            v = b["row"] * 261 + b["col"]
+            w = payload[k]
+            v = label_of(w)
+            d = w & 0xFF
             n = self.expect
-            if n is not None and n < len(log_i) and log_i[n] % VC4 == v and byte_of(self.slot, log_i[n]) == b["data"]:
+            if n is not None and n < len(log_i) and log_i[n] % VC4 == v and byte_of(slot, log_i[n]) == d:
                 self.expect = n + 1
                 self.matched += 1
                 k += 1
                 continue
             best = None
-            for cand in index.get(v * 256 + b["data"], []):
+            for cand in index.get(v * 256 + d, []):
                 ok = True
                 for j in range(1, min(8, len(payload) - k)):
                     m = cand + j
-                    bj = payload[k + j]
-                    if m >= len(log_i) or log_i[m] % VC4 != bj["row"] * 261 + bj["col"] or \
-                            byte_of(self.slot, log_i[m]) != bj["data"]:
+                    wj = payload[k + j]
+                    if m >= len(log_i) or log_i[m] % VC4 != label_of(wj) or byte_of(slot, log_i[m]) != wj & 0xFF:
                         ok = False
                         break
                 if ok and (best is None or abs(cand - (n or 0)) < abs(best - (n or 0))):
@@ -589,6 +585,7 @@ async def slip_run(dut, ppm):
         assert after - before == step, f"slip in frame {frame} moved {after - before} bytes"
     bad = [x for x in r.issues if not startup(bench)(x[0])]
     assert not bad, f"output faults around slips {bad[:8]}"
+    assert not r.spacing_faults(), f"adjustments too close {r.spacing_faults()}"
     return bench
 
 
@@ -681,8 +678,18 @@ async def resets_in_traffic(dut):
     tx_reset_frame = bench.rx_frame
     await pulse(dut.tx_rst_n, dut.tx_clk, 200 * N)
     await bench.run_rx_frames(9 if N == 1 else 6)
+    windows = [bench.window([rx_reset_frame], 1, 7), bench.window([tx_reset_frame], 1, 4)]
 
-    allowed = either(startup(bench), bench.window([rx_reset_frame], 1, 7), bench.window([tx_reset_frame], 1, 4))
+    # a short receive reset with the line still aligned, so a beat arrives in the first cycle after it
+    if N == 1:
+        await ClockCycles(dut.rx_clk, 1500)
+        windows.append(bench.window([bench.rx_frame], 1, 7))
+        dut.line_fail_i.value = 1
+        await pulse(dut.rx_rst_n, dut.rx_clk, 40)
+        dut.line_fail_i.value = 0
+        await bench.run_rx_frames(9)
+
+    allowed = either(startup(bench), *windows)
     expect_clean(bench, list(range(N)), allowed, 6 * VC4)
     for s in range(N):
         r = bench.readers[s]
@@ -737,9 +744,9 @@ def run_case(n, seed):
     )
 
 
-def test_hopp_stm1():
+def test_hopp_small():
     run_case(1, 11)
 
 
-def test_hopp_stm16():
+def test_hopp_large():
     run_case(16, 12)

@@ -272,7 +272,9 @@ Verification
 ``dv/unit/test_hopp.py`` drives ``rx_beat_i`` from a G.707 AU-4 builder in the test, runs the receive clock at
 an offset from ``tx_clk``, and reads ``beat_o`` with its own pointer reader. Every payload label is checked
 against the pointer sent, and every payload byte is matched to the byte the builder placed, so a lost or
-repeated byte is seen. Results are listed in the project's test report.
+repeated byte is seen. A disturbance (upstream NDF or new pointer, AIS, LOP, reset) excuses faults only in
+the output frames from one frame before it to a few frames after it. ``pytest dv/unit/test_hopp.py`` runs
+``test_hopp_small`` (N = 1) and ``test_hopp_large`` (N = 16). Both pass.
 
 .. list-table::
    :header-rows: 1
@@ -289,14 +291,16 @@ repeated byte is seen. Results are listed in the project's test report.
      - -150 and +150 ppm. Increments (or decrements) only, at least 4 frames apart, no slip, every byte once.
    * - ``slips_receive_fast``, ``slips_receive_slow``
      - 1, and 16 for fast
-     - +1000 and -1000 ppm. Each counted slip is exactly one skip (or repeat) of 30 bytes, no other fault.
+     - +1000 and -1000 ppm (+2000 ppm at N = 16). Each counted slip is exactly one skip (or repeat) of 30
+       bytes, and no other fault is seen.
    * - ``ais_and_lop``
      - 1
      - AIS after 3 AIS frames and not 2, NDF exit. LOP after 8 invalid pointers, no NDF exit, exit by 3 equal
        pointers. LOP after 8 NDFs. ``rx_fail_i``. AU-AIS output while down.
    * - ``resets_in_traffic``
      - 1, 16
-     - Receive reset alone and transmit reset alone in mid-frame. Recovery, no stale byte, every byte once after.
+     - Receive reset alone and transmit reset alone in mid-frame, and at N = 1 a short receive reset with the
+       line still aligned. Recovery, no stale byte, every byte once after.
    * - ``concatenated_groups``
      - 16
      - AU-4-4c on slots 1, 5, 9, 13 formed while slot 1 runs, beside 12 single AU-4s. Leader NDF at formation,

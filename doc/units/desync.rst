@@ -105,7 +105,7 @@ Published fields
 ~~~~~~~~~~~~~~~~
 
 Every beat rewrites the published entry of its position with the fields below, taken after the beat. A visit
-sees the entry as left by every beat presented at least 3 cycles before ``sel_i`` presents the visit.
+sees the entry as left by every beat presented at least 4 cycles before ``sel_i`` presents the visit.
 
 .. list-table::
    :header-rows: 1

@@ -287,13 +287,17 @@ def test_desync_protection():
             # B is back from a defect just before the switch and has not refilled
             b.gaps = [f2c(140, 149)]
             sel_b[e1] = [(149 * fc + fc // 2, frames * fc - 1)]
+        if e1 == 20:
+            # half a frame of A is lost without a defect: destuffing restarts and the store runs dry
+            a.gaps = [(100 * fc, 100 * fc + fc // 2)]
         stim.place(0, e1, a, src)
         stim.place(1, e1, b, src)
     sel = stim.selection(sel_b=sel_b, squelch=squelch)
     rst_n = np.ones(stim.cycles, dtype=np.int64)
     rst_n[:4] = 0
     out, slips, _ = run_rtl("desync_protection", stim, sel, rst_n, LOOP_CFG, seed=5)
-    assert not slips, f"slips at cycles {slips[:8]}"
+    assert slips and all(100 * fc <= c < 108 * fc for c in slips), f"slips at cycles {slips[:8]}"
+    print(f"{len(slips)} slip(s) after the lost half frame of E1 20, at cycles {slips}")
     per = egress_by_e1(out)
     check_port_rules(1, per, range(stim.e1s))
     lat = 13 + 8
@@ -304,8 +308,12 @@ def test_desync_protection():
         k = align(rows, source_bytes(src))
         runs = runs_of(k)
         cycles = np.array([r[0] for r in rows])
-        if e1 < 10 or 18 <= e1:
+        if e1 < 10 or (18 <= e1 and e1 != 20):
             assert len(runs) == 1 and runs[0][1] >= len(rows) - 2, f"E1 {e1}: runs {runs[:4]}"
+        if e1 == 20:
+            # one break where the bits were lost, then contiguous again
+            assert len(runs) == 2 and runs[1][1] >= len(rows) - 2, f"E1 20: runs {runs[:4]}"
+            assert k[runs[1][0]] > k[runs[0][1]], "E1 20: bits repeated after the slip"
         if e1 in (10, 11, 17):
             gap_start = (100 if e1 != 17 else 140) * fc
             clear = {10: 112 * fc, 11: 106 * fc, 17: 149 * fc + fc // 2}[e1]

@@ -72,7 +72,9 @@ module cpd_desync_destuff
     logic               c_more;
     logic               cls_inc;
     logic               cls_dec;
-    logic signed [11:0] gap;
+    logic [10:0]        bits_before;
+    logic [11:0]        slot_bits;
+    logic signed [19:0] mean;
   } dec2_t;
 
   // init sweep
@@ -100,12 +102,6 @@ module cpd_desync_destuff
     return n;
   endfunction
 
-  function automatic logic ptr_class(input logic [7:0] p);
-    logic [5:0] rem;
-    rem = 6'(int'(p) - int'(div35({1'b0, p})) * int'(BLOCK));
-    return (rem >= 6'd1) && (rem <= 6'd32);
-  endfunction
-
   // stage 0: capture
   beat_t s0;
 
@@ -129,15 +125,13 @@ module cpd_desync_destuff
   logic [2:0] blk_w;
   logic [2:0] v_w;
   logic [5:0] q_w;
-  logic [7:0] ptr_prev;
   logic [5:0] ptr_rem;
 
   always_comb begin
-    blk_w    = div35({1'b0, s0.mfi});
-    q_w      = 6'(int'(s0.mfi) - int'(blk_w) * int'(BLOCK));
-    v_w      = div35(9'(s0.ptr) + 9'(s0.mfi)) - div35({1'b0, s0.ptr});
-    ptr_prev = (s0.ptr == '0) ? 8'(MF_LAST) : s0.ptr - 1'b1;
-    ptr_rem  = 6'(int'(s0.ptr) - int'(div35({1'b0, s0.ptr})) * int'(BLOCK));
+    blk_w   = div35({1'b0, s0.mfi});
+    q_w     = 6'(int'(s0.mfi) - int'(blk_w) * int'(BLOCK));
+    v_w     = div35(9'(s0.ptr) + 9'(s0.mfi)) - div35({1'b0, s0.ptr});
+    ptr_rem = 6'(int'(s0.ptr) - int'(div35({1'b0, s0.ptr})) * int'(BLOCK));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -152,47 +146,58 @@ module cpd_desync_destuff
       s1.data_byte <= (q_w >= 6'd2) && (q_w <= 6'd33) && (s0.mfi != 8'd106) && (s0.mfi != 8'd107);
       s1.c_first   <= (s0.mfi == 8'd36);
       s1.c_more    <= (s0.mfi == 8'd71) || (s0.mfi == 8'd106);
-      s1.cls_inc   <= ptr_class(ptr_prev);
-      s1.cls_dec   <= ptr_class(s0.ptr);
+      // class of the pointer before an increment and after a decrement
+      s1.cls_inc   <= (ptr_rem >= 6'd2) && (ptr_rem <= 6'd33);
+      s1.cls_dec   <= (ptr_rem >= 6'd1) && (ptr_rem <= 6'd32);
     end
   end
 
-  // stage 2: gap correction and state read
-  dec2_t              s2;
-  logic        [10:0] bits_before;
-  logic        [ 5:0] q_clip;
-  logic        [11:0] slot_bits;
-  logic signed [19:0] mean_w;
-  logic signed [11:0] gap_w;
-  logic               state_re;
-  state_t             state_rdata;
+  // stage 2: gap correction products
+  dec2_t       s2;
+  logic  [5:0] q_clip;
 
-  // the difference fits in 12 bits, so both terms are taken modulo 2^12
   always_comb begin
-    q_clip      = (s1.q > 6'd33) ? 6'd33 : ((s1.q < 6'd1) ? 6'd1 : s1.q);
-    bits_before = {1'b0, s1.block, 8'd0} + {2'b00, q_clip - 6'd1, 3'b000};
-    slot_bits   = 12'((24'(s1.slots) * 24'(SLOT_STEP)) >> 4);
-    mean_w      = ($signed({9'd0, s1.ptr_phase, 5'd0}) - 20'sd50) * 20'sd455;
-    gap_w       = $signed(12'({bits_before, 4'b0000}) - slot_bits + 12'(mean_w >>> 12));
+    q_clip = (s1.q > 6'd33) ? 6'd33 : ((s1.q < 6'd1) ? 6'd1 : s1.q);
   end
-
-  assign state_re = s1.beat.valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s2 <= '0;
     end else begin
-      s2.beat      <= s1.beat;
-      s2.data_byte <= s1.data_byte;
-      s2.c_first   <= s1.c_first;
-      s2.c_more    <= s1.c_more;
-      s2.cls_inc   <= s1.cls_inc;
-      s2.cls_dec   <= s1.cls_dec;
-      s2.gap       <= gap_w;
+      s2.beat        <= s1.beat;
+      s2.data_byte   <= s1.data_byte;
+      s2.c_first     <= s1.c_first;
+      s2.c_more      <= s1.c_more;
+      s2.cls_inc     <= s1.cls_inc;
+      s2.cls_dec     <= s1.cls_dec;
+      s2.bits_before <= {1'b0, s1.block, 8'd0} + {2'b00, q_clip - 6'd1, 3'b000};
+      s2.slot_bits   <= 12'((24'(s1.slots) * 24'(SLOT_STEP)) >> 4);
+      s2.mean        <= ($signed({9'd0, s1.ptr_phase, 5'd0}) - 20'sd50) * 20'sd455;
     end
   end
 
-  // stage 3: next state
+  // stage 3: gap correction sum and state read
+  dec2_t              s3;
+  logic signed [11:0] gap_w;
+  logic               state_re;
+  state_t             state_rdata;
+
+  assign state_re = s2.beat.valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s3 <= '0;
+    end else begin
+      s3 <= s2;
+    end
+  end
+
+  // the sum fits in 12 bits, so every term is taken modulo 2^12
+  always_comb begin
+    gap_w = $signed(12'({s3.bits_before, 4'b0000}) - s3.slot_bits + 12'(s3.mean >>> 12));
+  end
+
+  // stage 4: next state
   logic                  fwd_valid;
   tpos_t                 fwd_pos;
   state_t                fwd_state;
@@ -214,9 +219,9 @@ module cpd_desync_destuff
   logic   [STORE_AW-1:0] store_waddr;
 
   always_comb begin
-    cur = (fwd_valid && (fwd_pos == s2.beat.pos)) ? fwd_state : state_rdata;
-    frame_gap = s2.beat.frame - cur.frame;
-    restart = !cur.seen || (s2.beat.mfi != cur.exp_mfi) || (frame_gap >= FRAME_W'(2));
+    cur = (fwd_valid && (fwd_pos == s3.beat.pos)) ? fwd_state : state_rdata;
+    frame_gap = s3.beat.frame - cur.frame;
+    restart = !cur.seen || (s3.beat.mfi != cur.exp_mfi) || (frame_gap >= FRAME_W'(2));
     nxt = cur;
 
     // restart
@@ -227,31 +232,31 @@ module cpd_desync_destuff
       nxt.since = '0;
       nxt.stale = (cur.wbits[2:0] != 3'd0);
     end
-    if (s2.beat.mfi == '0) nxt.sync = 1'b1;
+    if (s3.beat.mfi == '0) nxt.sync = 1'b1;
     sync_now = nxt.sync;
 
     // C bit votes
-    c1_sum   = nxt.c1 + {1'b0, s2.beat.data[7]};
-    c2_sum   = nxt.c2 + {1'b0, s2.beat.data[6]};
-    if (s2.c_first) begin
-      nxt.c1 = {1'b0, s2.beat.data[7]};
-      nxt.c2 = {1'b0, s2.beat.data[6]};
-    end else if (s2.c_more) begin
+    c1_sum   = nxt.c1 + {1'b0, s3.beat.data[7]};
+    c2_sum   = nxt.c2 + {1'b0, s3.beat.data[6]};
+    if (s3.c_first) begin
+      nxt.c1 = {1'b0, s3.beat.data[7]};
+      nxt.c2 = {1'b0, s3.beat.data[6]};
+    end else if (s3.c_more) begin
       nxt.c1 = c1_sum;
       nxt.c2 = c2_sum;
     end
 
     // data bits of this byte
     nbits = 4'd0;
-    value = s2.beat.data;
+    value = s3.beat.data;
     if (sync_now) begin
-      if (s2.beat.mfi == 8'd106) begin
+      if (s3.beat.mfi == 8'd106) begin
         nbits = (c1_sum >= 2'd2) ? 4'd0 : 4'd1;
-        value = {7'd0, s2.beat.data[0]};
-      end else if (s2.beat.mfi == 8'd107) begin
+        value = {7'd0, s3.beat.data[0]};
+      end else if (s3.beat.mfi == 8'd107) begin
         nbits = (nxt.c2 >= 2'd2) ? 4'd7 : 4'd8;
-        value = (nxt.c2 >= 2'd2) ? {1'b0, s2.beat.data[6:0]} : s2.beat.data;
-      end else if (s2.data_byte) begin
+        value = (nxt.c2 >= 2'd2) ? {1'b0, s3.beat.data[6:0]} : s3.beat.data;
+      end else if (s3.data_byte) begin
         nbits = 4'd8;
       end
     end
@@ -288,20 +293,20 @@ module cpd_desync_destuff
     end
 
     // adjustment count
-    if (s2.beat.inc && !s2.beat.dec) begin
+    if (s3.beat.inc && !s3.beat.dec) begin
       nxt.adj = cur.adj + 1'b1;
-      nxt.cls = s2.cls_inc;
-    end else if (s2.beat.dec && !s2.beat.inc) begin
+      nxt.cls = s3.cls_inc;
+    end else if (s3.beat.dec && !s3.beat.inc) begin
       nxt.adj = cur.adj - 1'b1;
-      nxt.cls = s2.cls_dec;
+      nxt.cls = s3.cls_dec;
     end
 
     nxt.seen    = 1'b1;
-    nxt.exp_mfi = (s2.beat.mfi == 8'(MF_LAST)) ? '0 : s2.beat.mfi + 1'b1;
-    nxt.frame   = s2.beat.frame;
+    nxt.exp_mfi = (s3.beat.mfi == 8'(MF_LAST)) ? '0 : s3.beat.mfi + 1'b1;
+    nxt.frame   = s3.beat.frame;
 
-    store_we    = s2.beat.valid && complete;
-    store_waddr = {s2.beat.pos, cur.wbits[7:6]};
+    store_we    = s3.beat.valid && complete;
+    store_waddr = {s3.beat.pos, cur.wbits[7:6]};
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -310,8 +315,8 @@ module cpd_desync_destuff
       fwd_pos   <= '0;
       fwd_state <= '0;
     end else begin
-      fwd_valid <= s2.beat.valid;
-      fwd_pos   <= s2.beat.pos;
+      fwd_valid <= s3.beat.valid;
+      fwd_pos   <= s3.beat.pos;
       fwd_state <= nxt;
     end
   end
@@ -322,8 +327,8 @@ module cpd_desync_destuff
   state_t state_wdata;
 
   always_comb begin
-    state_we    = init_busy || s2.beat.valid;
-    state_waddr = init_busy ? init_idx : s2.beat.pos;
+    state_we    = init_busy || s3.beat.valid;
+    state_waddr = init_busy ? init_idx : s3.beat.pos;
     state_wdata = init_busy ? '0 : nxt;
   end
 
@@ -336,7 +341,7 @@ module cpd_desync_destuff
       .waddr_i(state_waddr),
       .wdata_i(state_wdata),
       .re_i   (state_re),
-      .raddr_i(s1.beat.pos),
+      .raddr_i(s2.beat.pos),
       .rdata_o(state_rdata)
   );
 
@@ -349,16 +354,16 @@ module cpd_desync_destuff
   cpd_desync_pub_t pub_bypass_data;
 
   always_comb begin
-    pub_we    = init_busy || s2.beat.valid;
-    pub_waddr = init_busy ? init_idx : s2.beat.pos;
+    pub_we    = init_busy || s3.beat.valid;
+    pub_waddr = init_busy ? init_idx : s3.beat.pos;
     pub_wdata = '0;
     if (!init_busy) begin
       pub_wdata.wbits = nxt.wbits;
-      pub_wdata.gap   = s2.gap;
+      pub_wdata.gap   = gap_w;
       pub_wdata.adj   = nxt.adj;
       pub_wdata.cls   = nxt.cls;
       pub_wdata.since = nxt.since;
-      pub_wdata.frame = s2.beat.frame;
+      pub_wdata.frame = s3.beat.frame;
     end
   end
 
@@ -427,13 +432,13 @@ module cpd_desync_destuff
                      && (int'(beat_i.ptr) < int'(VC12_BYTES)));
   a_data_in_sync :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (s2.beat.valid && (nbits != 4'd0)) |-> sync_now);
+    (s3.beat.valid && (nbits != 4'd0)) |-> sync_now);
   a_wbits_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s2.beat.valid |-> (nxt.wbits - cur.wbits) <= 16'd8);
+    s3.beat.valid |-> (nxt.wbits - cur.wbits) <= 16'd8);
   a_since_reset :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (s2.beat.valid && restart) |-> (nxt.since <= 6'd1));
+    (s3.beat.valid && restart) |-> (nxt.since <= 6'd1));
   a_no_beat_in_init :
   assert property (@(posedge clk) disable iff (!rst_n) init_busy |-> !s0.valid);
 `endif

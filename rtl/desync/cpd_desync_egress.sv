@@ -166,8 +166,7 @@ module cpd_desync_egress
 
   // E1: path start and corrected fills
   visit_t                 v1;
-  logic            [19:0] cy_q;
-  logic            [19:0] cx_q;
+  logic            [19:0] diff_q;
   cpd_desync_pub_t        py_w;
   logic            [15:0] px_wbits_w;
   logic            [11:0] px_gap_w;
@@ -204,30 +203,32 @@ module cpd_desync_egress
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      v1   <= '0;
-      cy_q <= '0;
-      cx_q <= '0;
+      v1 <= '0;
+      diff_q <= '0;
     end else begin
-      v1       <= v0;
+      v1 <= v0;
       v1.fresh <= !nco_rdata.run;
-      v1.py    <= py_w;
-      v1.st    <= st1_w;
-      cy_q     <= {py_w.wbits, 4'd0} - 20'($signed(py_w.gap));
-      cx_q     <= {px_wbits_w, 4'd0} - 20'($signed(px_gap_w));
+      v1.py <= py_w;
+      v1.st <= st1_w;
+      diff_q <= ({py_w.wbits, 4'd0} - 20'($signed(
+          py_w.gap
+      ))) - ({px_wbits_w, 4'd0} - 20'($signed(
+          px_gap_w
+      )));
     end
   end
 
   // E2: hand-over arithmetic
   visit_t             v2;
-  logic signed [19:0] diff_w;
+  logic signed [19:0] round_w;
   logic signed [12:0] bytes_w;
   logic signed [ 7:0] resid_q;
   rd_t                rd_ho_q;
   rd_t                rd_rc_q;
 
   always_comb begin
-    diff_w  = $signed(cy_q - cx_q);
-    bytes_w = 13'((diff_w + 20'sd64) >>> 7);
+    round_w = $signed(diff_q) + 20'sd64;
+    bytes_w = 13'(round_w >>> 7);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -238,7 +239,7 @@ module cpd_desync_egress
       rd_rc_q <= '0;
     end else begin
       v2      <= v1;
-      resid_q <= 8'(diff_w - (20'(bytes_w) <<< 7));
+      resid_q <= $signed({1'b0, round_w[6:0]}) - 8'sd64;
       rd_ho_q <= v1.st.rd + rd_t'(bytes_w);
       rd_rc_q <= rd_t'(v1.py.wbits[15:3]) - rd_t'(CENTRE_BYTES);
     end
@@ -445,10 +446,19 @@ module cpd_desync_egress
   visit_t             v9;
   ttb_t               now9_q;
   logic        [31:0] p9_w;
+  logic signed [47:0] pesub_w;
   logic signed [47:0] pesub_q;
 
+  // the three candidates are formed in parallel, so the clamp and the subtraction share one cycle
   always_comb begin
     p9_w = v8.data ? p_clamp(psub_q) : v8.st.p;
+    if (psub_q > $signed({16'd0, P_MAX})) begin
+      pesub_w = $signed({16'd0, P_MAX}) - prop_q;
+    end else if (psub_q < $signed({16'd0, P_MIN})) begin
+      pesub_w = $signed({16'd0, P_MIN}) - prop_q;
+    end else begin
+      pesub_w = psub_q - prop_q;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -460,7 +470,7 @@ module cpd_desync_egress
       v9      <= v8;
       v9.st.p <= p9_w;
       now9_q  <= now8_q;
-      pesub_q <= v8.data ? $signed({16'd0, p9_w}) - prop_q : $signed({16'd0, P_NOM});
+      pesub_q <= v8.data ? pesub_w : $signed({16'd0, P_NOM});
     end
   end
 

@@ -34,8 +34,8 @@ def scenario(n):
     if n == 1:
         return {"frames": 340, "squelch": (240, 244), "au_ais": (270, 274), "renew": 274,
                 "relabel": 300, "reset": 320 * 2430 + 2430 // 2, "reads": [66, 120, 236, 242, 290, 330]}
-    return {"frames": 16, "squelch": None, "au_ais": None, "renew": None, "relabel": 13,
-            "reset": None, "reads": [6, 15]}
+    return {"frames": 20, "squelch": None, "au_ais": None, "renew": 13, "relabel": 13,
+            "reset": None, "reads": [6, 19]}
 
 
 def pack_req(valid=1, write=0, tbl=0, index=0, wdata=0):
@@ -113,11 +113,13 @@ def build_stream(n, seed):
         for s in range(n):
             squelch = sc["squelch"] is not None and sc["squelch"][0] <= f < sc["squelch"][1]
             au_ais = sc["au_ais"] is not None and sc["au_ais"][0] <= f < sc["au_ais"][1]
-            renew = f == sc["renew"]
-            if f == sc["renew"]:
+            # at N = 16 even slots change source with renew and odd slots are relabelled
+            renew = f == sc["renew"] and (n == 1 or s % 2 == 0)
+            relabel = f == sc["relabel"] and (n == 1 or s % 2 == 1)
+            if renew:
                 current[s] = lv.Source(rng, s, (s * 991 + 1500) % lv.VC4_BYTES, (s + 2) % 4,
                                        [(p * 53 + 7) % 140 for p in range(63)])
-            if f == sc["relabel"]:
+            if relabel:
                 old = current[s]
                 current[s] = lv.Source(rng, s, (old.au_offset + 700 + 13 * s) % lv.VC4_BYTES, old.mf_phase,
                                        [tu.ptr for tu in old.tu])
@@ -423,15 +425,20 @@ def scenario_checks(builder, notes, log, capture):
     assert log["changes"] > 0
 
     # after AU-AIS and a source change with renew, every path resumes on its first pointer
+    renew_checks(capture, 274, range(63), 2430)
+
+
+def renew_checks(capture, frame, positions, frame_cycles):
     outputs, _ = parse_capture(capture)
-    renew_start = 274 * FRAME
+    start = frame * frame_cycles
     worst = 0
-    for p in range(63):
-        first = next(o for o in outputs[p] if o[6] >= renew_start)
+    for p in positions:
+        # beats already in the pipeline at the frame start still leave from the old source
+        first = next(o for o in outputs[p] if o[6] >= start + 16)
         assert first[4] == 1, f"position {p}: first byte after the source change lacks the ndf mark"
-        worst = max(worst, first[6] - renew_start)
-    assert worst <= 6 * FRAME, f"a path waited {worst / FRAME:.2f} frames after the source change"
-    print(f"longest wait after renew: {worst / FRAME:.2f} frames")
+        worst = max(worst, first[6] - start)
+    assert worst <= 6 * frame_cycles, f"a path waited {worst / frame_cycles:.2f} frames after the source change"
+    print(f"longest wait after renew: {worst / frame_cycles:.2f} frames")
 
 
 def run_lane(n, seed, name):
@@ -457,4 +464,5 @@ def test_lo_rx_n1():
 
 
 def test_lo_rx_n16():
-    run_lane(16, 5, "lo_rx_n16")
+    _, _, _, capture = run_lane(16, 5, "lo_rx_n16")
+    renew_checks(capture, 13, [p for p in range(63 * 16) if (p // 63) % 2 == 0], 2430 * 16)

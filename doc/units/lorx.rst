@@ -302,5 +302,10 @@ delivered exactly once and in order.
        followed by a source change with ``renew``, a relabelled source with equal pointers, and a reset
        in mid-traffic with a host access in the first cycle after it
    * - ``test_lo_rx_n16``
-     - 16 frames at ``N = 16`` with different AU-4 offsets, TU multiframe phases and pointers per slot and a
-       relabelled source at frame 13
+     - 20 frames at ``N = 16`` with different AU-4 offsets, TU multiframe phases and pointers per slot. At
+       frame 13 the even slots change to a source with other pointers under ``renew`` while the odd slots
+       are relabelled with equal pointers.
+
+Both runs pass. The longest wait from a source change to the first VC-12 beat of a position was 1.70 frames
+after AU-AIS at ``N = 1`` and 4.92 frames from NORM at ``N = 16``, against the limit of six frames that
+the test applies.

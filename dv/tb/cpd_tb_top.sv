@@ -24,9 +24,9 @@ module cpd_tb_top
   logic [63:0] rx_e_start_fs = 0;
 
   // resets and modes
-  logic tx_rst_n = 1'b0;
-  logic rx_w_rst_n = 1'b0;
-  logic rx_e_rst_n = 1'b0;
+  logic tx_rst_n = 1'b1;
+  logic rx_w_rst_n = 1'b1;
+  logic rx_e_rst_n = 1'b1;
   logic loop_en = 1'b0;
   logic [31:0] loop_delay = 64;
   logic [2:0] loop_shift = '0;

@@ -66,6 +66,7 @@ class Harness:
         dut.loop_en.value = int(loop)
         dut.loop_delay.value = loop_delay
         dut.loop_shift.value = loop_shift
+        await Timer(1, "ns")
         dut.tx_rst_n.value = 0
         dut.rx_w_rst_n.value = 0
         dut.rx_e_rst_n.value = 0

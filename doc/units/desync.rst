@@ -250,8 +250,8 @@ Visit inputs
 
 ``t`` is the value of ``trib_time`` 7 cycles before the visit reaches the port. The frame bit is
 ``tm_i.frame[0]`` and the leak bit is bit ``leak_rate`` of an 8-bit count of half frames, both taken in the
-cycle in which ``sel_i`` carries the visit. The half-frame count is zero after reset and increments in every
-cycle in which ``tm_i.pos`` is row 0, column 0 or row 4, column 135 x N. ``y = sel_i.sel_b`` is the copy to
+cycle in which ``sel_i`` carries the visit. The half-frame count is the number, modulo 256, of cycles since reset
+and before the visit's own in which ``tm_i.pos`` is row 0, column 0 or row 4, column 135 x N. ``y = sel_i.sel_b`` is the copy to
 read, and ``pos_y`` its position. The published entry of copy y is ``W_y``, ``R_y``, ``adj_y``, ``cls_y``
 and ``since_y``, and ``x``, ``pos_x``, ``W_x``, ``R_x`` are the same for the copy in ``lane``. ``since_y`` is
 taken as 0 when ``tm_i.frame`` in the cycle in which ``sel_i`` carries the visit is 2 or more (modulo 2^16)
@@ -390,6 +390,7 @@ RTL byte for byte. The loop settings of the tests are ``acq_frames`` = 120, ``ac
        over (design review R10). A hand-over onto a copy that has just restarted. No byte written before a
        defect leaves after it. Five SNCP hand-overs at equal corrected fill, one onto a copy whose adjustment
        count differs: one data discontinuity, no stamp step above 1/8 UI, and no credited adjustment.
+       Half a frame of one copy lost without a defect: counted slips only there, then contiguous data.
    * - ``test_desync_model_reset_and_table``
      - N = 1, 40 frames
      - Byte-exact against the model with adjustments, defects, squelch and hand-overs, a reset in mid-traffic,

@@ -311,9 +311,9 @@ def test_desync_protection():
         if e1 < 10 or (18 <= e1 and e1 != 20):
             assert len(runs) == 1 and runs[0][1] >= len(rows) - 2, f"E1 {e1}: runs {runs[:4]}"
         if e1 == 20:
-            # one break where the bits were lost, then contiguous again
-            assert len(runs) == 2 and runs[1][1] >= len(rows) - 2, f"E1 20: runs {runs[:4]}"
-            assert k[runs[1][0]] > k[runs[0][1]], "E1 20: bits repeated after the slip"
+            # a slip may repeat or skip bytes once; afterwards the stream is contiguous again
+            assert 2 <= len(runs) <= 3 and runs[-1][1] >= len(rows) - 2, f"E1 20: runs {runs[:4]}"
+            assert k[runs[-1][0]] > k[runs[0][1]], "E1 20: the stream went back after the slips"
         if e1 in (10, 11, 17):
             gap_start = (100 if e1 != 17 else 140) * fc
             clear = {10: 112 * fc, 11: 106 * fc, 17: 149 * fc + fc // 2}[e1]

@@ -274,7 +274,9 @@ Both tests run in both builds with assertions on and start from random initial s
        capture read-back, B3 errors on either line, REI with its reload across changes to east, to MSP
        and across an MSP switch, inverted B3, a single bad H4, a two-frame phase jump, a stuck H4 into
        and out of LOM with the H4 error count, PLM, UNEQ with RDI returned through G1, TIM with RDI,
-       refused accesses, and a reset in mid-frame with a table write in the first cycle after it.
+       refused accesses, and a reset in mid-frame with a table write in the first cycle after it. The
+       small build also sends and captures a 64-byte trace. The large build adds a concatenation
+       indication on west slot 1, so that B3 of slot 0 covers both slots and its errors reach G1.
    * - ``dv/unit/test_vc4_xc.py``
      - Every byte of all three outputs is compared with a model of the three input streams (different
        pointers per input) over 12 frames: identity map, reversed slot map (at N = 16 slot 15 to slot 0
@@ -288,5 +290,4 @@ Limitations
 ~~~~~~~~~~~
 
 The monitor cannot tell AU-LOP from AU-AIS, because the stream carries only AU-AIS, so ``sts_o.lop`` is
-always 0. The concatenation rules of the monitor are not covered by a test. The 64-byte trace mode is
-implemented but not tested.
+always 0. TIM is cleared again only in the small-build test, to keep the large build short.

@@ -162,7 +162,7 @@ module cpd_ho_poh_tb
       cur = gen_out.pos.fs ? frame + 1'b1 : frame;
       mon_in[l] = gen_out;
       for (int i = 0; i < 8; i++) begin
-        if (inj[i].valid && inj[i].lines[l] && inj[i].frame == cur && inj[i].row == gen_out.pos.row &&
+        if (inj[i].valid && inj[i].lines[l] && (inj[i].frame == cur || inj[i].frame == 16'hFFFF) && inj[i].row == gen_out.pos.row &&
             inj[i].col == 16'(gen_out.pos.col)) begin
           mon_in[l].data = mon_in[l].data ^ inj[i].mask;
         end

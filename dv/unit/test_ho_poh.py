@@ -21,6 +21,7 @@ TBL_J1_EXP = 7
 TBL_HO_STS = 13
 XC_UNEQ, XC_WEST, XC_EAST, XC_ADD, XC_MSP = range(5)
 C2_TUG = 0x02
+H1_CONCAT = 0x93
 STS_BITS = ("ais", "lop", "tim", "uneq", "plm", "rdi", "lom", "concat")
 
 
@@ -94,6 +95,7 @@ class PathModel:
         self.trace = [[0] * 64 for _ in range(N)]
         self.pending_trace = None
         self.trace_pos = 63
+        self.len64_at_start = False
         self.bip_prev = [0] * N
         self.rei_last = [None] * N
         self.rei_pending = [0] * N
@@ -101,16 +103,25 @@ class PathModel:
         self.counts = {}
         self.h4 = [[H4Watch() for _ in range(N)] for _ in range(2)]
         self.inj = {}
+        self.inj_always = {}
+        self.inj_done = []
+        self.concat = [[False] * N for _ in range(2)]
 
     def inject(self, frame, row, col, mask, lines):
         self.inj.setdefault(frame, []).append((row, col, mask, lines))
+
+    def injections(self, f):
+        spans = list(self.inj_always.values()) + self.inj_done
+        return self.inj.get(f, []) + [v for (start, end, v) in spans if start <= f < end]
 
     def frame(self, f, ctl):
         """Step one frame with the controls in force during it; returns POH, H1/H2 and receiver results."""
         if self.pending_trace is not None and f >= self.pending_trace[0]:
             self.trace = self.pending_trace[1]
             self.pending_trace = None
-        mask = 63 if ctl["len64"] else 15
+        # the trace position steps at the frame start, with the length set before it
+        mask = 63 if self.len64_at_start else 15
+        self.len64_at_start = ctl["len64"]
         self.trace_pos = (self.trace_pos + 1) & mask
         pbip = payload_bip(f)
         poh = []
@@ -138,8 +149,15 @@ class PathModel:
         for line in range(2):
             rx_poh = [list(c) for c in poh]
             rx_bip = list(pbip)
-            for (row, col, m, lines) in self.inj.get(f, []):
-                if not (lines >> line) & 1 or col < SOH_COLS:
+            rx_ptr = [list(ptr) for _ in range(N)]
+            for (row, col, m, lines) in self.injections(f):
+                if not (lines >> line) & 1:
+                    continue
+                if col < SOH_COLS:
+                    if row == 3 and col < N:
+                        rx_ptr[col][0] ^= m
+                    elif row == 3 and 3 * N <= col < 4 * N:
+                        rx_ptr[col - 3 * N][1] ^= m
                     continue
                 s = (col - SOH_COLS) % N
                 c = (col - SOH_COLS) // N
@@ -147,22 +165,37 @@ class PathModel:
                     rx_poh[s][row] ^= m
                 else:
                     rx_bip[s] ^= m
+            # J1, B3 and C2 come before the row 3 pointer bytes, G1 and H4 after them
+            old = self.concat[line]
+            new = [s != 0 and rx_ptr[s][0] >> 4 == 9 and rx_ptr[s][0] & 3 == 3 and rx_ptr[s][1] == 0xFF
+                   for s in range(N)]
             b3_err = [0] * N
             rei_rx = [0] * N
             ann = []
+            prev = self.rx_bip_prev[line]
+            for s in range(N):
+                if prev[s] is not None and not old[s]:
+                    parity = prev[s]
+                    m = s + 1
+                    while m < N and old[m]:
+                        parity ^= prev[m] if prev[m] is not None else 0
+                        m += 1
+                    b3_err[s] = popcount(rx_poh[s][1] ^ parity)
             for s in range(N):
                 for v in rx_poh[s]:
                     rx_bip[s] ^= v
-                if self.rx_bip_prev[line][s] is not None:
-                    b3_err[s] = popcount(rx_poh[s][1] ^ self.rx_bip_prev[line][s])
-                self.rx_bip_prev[line][s] = rx_bip[s]
+                prev[s] = rx_bip[s]
                 g1 = rx_poh[s][3] >> 4
-                rei_rx[s] = g1 if g1 <= 8 else 0
+                if not new[s]:
+                    rei_rx[s] = g1 if g1 <= 8 else 0
                 watch = self.h4[line][s]
                 watch.j1()
-                start = (watch.cur, watch.lom)
-                watch.h4(rx_poh[s][5] & 3)
-                ann.append((start, watch.lom))
+                start = (watch.cur[0], watch.cur[1] and not old[s]), watch.lom
+                if not new[s]:
+                    watch.h4(rx_poh[s][5] & 3)
+                end = (watch.cur[0], watch.cur[1] and not new[s]), watch.lom
+                ann.append((start, end))
+            self.concat[line] = new
             self.counts[(line, f)] = b3_err
             rx.append(dict(b3=b3_err, rei=rei_rx, ann=ann))
         return poh, ptr, rx
@@ -243,16 +276,29 @@ class Bench:
                 err, _ = await self.access(tbl, i | (s << 6) | (line << 10), True, v)
                 assert err == 0
 
-    async def add_injection(self, frame, row, col, mask, lines):
+    async def add_injection(self, frame, row, col, mask, lines, valid=True, index=None):
+        """Schedule a bit flip; frame None flips every frame from now until the entry is replaced."""
         d = self.dut
-        self.model.inject(frame, row, col, mask, lines)
-        word = (1 << 46) | (lines << 44) | (frame << 28) | (row << 24) | (col << 8) | mask
+        if index is not None:
+            self.inj_next = index
+        used = self.inj_next
+        always = self.model.inj_always
+        if self.inj_next in always:
+            start, _, v = always.pop(self.inj_next)
+            self.model.inj_done.append((start, self.next_frame, v))
+        if frame is None:
+            always[self.inj_next] = (self.next_frame, 1 << 30, (row, col, mask, lines))
+            frame = 0xFFFF
+        elif valid:
+            self.model.inject(frame, row, col, mask, lines)
+        word = (int(valid) << 46) | (lines << 44) | (frame << 28) | (row << 24) | (col << 8) | mask
         d.inj_idx.value = self.inj_next
         d.inj_word.value = word
         d.inj_we.value = 1
         await RisingEdge(d.clk)
         d.inj_we.value = 0
         self.inj_next = (self.inj_next + 1) % 8
+        return used
 
     async def frame(self):
         """Wait for the next frame boundary and check the frame that just ended against the model."""
@@ -292,8 +338,7 @@ class Bench:
                 c = (cnt[line] >> (s * 8)) & 0xFF
                 assert c >> 4 == rx[line]["b3"][s], f"frame {f} line {line} slot {s} B3 count {c >> 4}"
                 assert c & 0xF == rx[line]["rei"][s], f"frame {f} line {line} slot {s} REI {c & 0xF}"
-            (cur, lom_start), lom_end = rx[0]["ann"][s]
-            for snap, lom in ((ann_snap, lom_start), (end_snap, lom_end)):
+            for snap, (cur, lom) in zip((ann_snap, end_snap), rx[0]["ann"][s]):
                 a = (snap >> (s * 4)) & 0xF
                 assert (a >> 2) & 1 == int(cur[1]), f"frame {f} slot {s} mf_valid {a}"
                 if cur[1]:
@@ -458,6 +503,36 @@ async def poh_main(dut):
         assert not bench.sts(0)[0]["tim"] and not bench.sts(0)[0]["rdi"], "TIM or RDI stuck"
     dut.ais_on_tim.value = 0
     dut.tim_en.value = 0
+
+    if N == 1:
+        # 64-byte trace, placed by its CR LF ending
+        long_trace = [rng.randrange(0x20, 0x7F) for _ in range(62)] + [0x0D, 0x0A]
+        await bench.wait_idle()
+        await bench.write_trace(TBL_J1_TX, 0, [long_trace])
+        await bench.write_trace(TBL_J1_EXP, 0, [long_trace])
+        f = await bench.commit()
+        bench.model.pending_trace = (f + 1, [long_trace])
+        bench.ctl["len64"] = True
+        bench.drive_ctl()
+        await bench.frames(2 * 64 + 4)
+        for i in range(64):
+            err, data = await bench.access(TBL_J1_EXP, i | (1 << 11))
+            assert (err, data) == (0, long_trace[i]), f"captured 64-byte trace byte {i}"
+        bench.ctl["len64"] = False
+        bench.drive_ctl()
+        await bench.frames(2)
+    else:
+        # west slot 1 shows the concatenation indication, so slots 0 and 1 are checked as one group
+        h1_entry = await bench.add_injection(None, 3, 1, 0x6A ^ H1_CONCAT, 1)
+        h2_entry = await bench.add_injection(None, 3, 3 * N + 1, 0x0A ^ 0xFF, 1)
+        await bench.frames(6)
+        assert bench.sts(0)[1]["concat"] and not bench.sts(0)[0]["concat"], "concatenation on west"
+        assert not bench.sts(1)[1]["concat"], "concatenation on east"
+        assert any(bench.model.counts[(0, bench.next_frame - 2)]), "group parity made no B3 errors"
+        await bench.add_injection(0, 0, 0, 0, 0, valid=False, index=h1_entry)
+        await bench.add_injection(0, 0, 0, 0, 0, valid=False, index=h2_entry)
+        await bench.frames(4)
+        assert not bench.sts(0)[1]["concat"], "concatenation stuck"
 
     # reset in mid-frame, with a table write in the first cycle after it
     await ClockCycles(dut.clk, rng.randrange(100, 2000 * N))

@@ -263,7 +263,7 @@ module cpd_ho_pohgen
       .q_o  (beat_o)
   );
 
-  // host requests: own trace, or the expected trace and status of a monitor
+  // host requests, own trace here, expected traces and status in the monitors
   assign req_tx = (reg_req_i.tbl == TBL_J1_TX);
   assign req_fwd = (reg_req_i.tbl == TBL_J1_EXP) || (reg_req_i.tbl == TBL_HO_STS);
   assign req_line = reg_req_i.index[10];

@@ -272,7 +272,7 @@ module cpd_ho_pohmon
       end
 
       if (s1.side.au_ais && line_byte) begin
-        // server failure: start every detector again
+        // AU-AIS restarts every detector
         bip_run[slot]       <= 1'b0;
         bip_ok[slot]        <= 1'b0;
         c2_run[slot]        <= '0;

@@ -59,7 +59,7 @@ module cpd_ho_trace_tbl #(
   assign copy_last = (copy_entry == ENTRY_W'(ENTRIES - 1));
   assign busy_o = commit_i || flip_pending || (copy_state != COPY_IDLE);
 
-  // port arbitration: reader, then copy engine, then host
+  // port priority reader, copy engine, host
   assign copy_port = !rd_en_i && (copy_state inside {COPY_CLEAR, COPY_READ, COPY_WRITE});
   // the table is cleared after reset, so the host waits for that too
   assign host_go   = host_valid_i && !rd_en_i && !copy_port && !host_done && !host_gap &&

@@ -33,7 +33,7 @@ module cpd_msp_sel
   assign sd_work = sd_i[work];
   assign sd_prot = sd_i[~work];
 
-  // request priority: lockout, forced, SF, SD, manual, then wait-to-restore
+  // request priority
   always_comb begin
     prot_next       = prot;
     signal_next     = signal_switch;

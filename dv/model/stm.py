@@ -410,6 +410,8 @@ class Tu12Receiver:
         self.bip_errors = []
         self.v5 = []
         self.events = []
+        self.frames = []
+        self.now = 0
         self.ais = False
 
     def frame(self, phase, data):
@@ -458,6 +460,7 @@ class Tu12Receiver:
             errors = bin(fields["bip"] ^ self.last_bip).count("1")
         self.bip_errors.append(errors)
         self.v5.append(fields)
+        self.frames.append(self.now)
         self.last_bip = bip2(vc12)
         self.bits.append(c12_demap(vc12))
 
@@ -481,6 +484,7 @@ class StmParser:
         self.b3_errors = [[] for _ in range(n)]
         self.c2 = [[] for _ in range(n)]
         self.g1 = [[] for _ in range(n)]
+        self.vc4_frames = [[] for _ in range(n)]
         self.tu12 = tu12
         wanted = range(63 * n) if positions is None else positions
         self.tu = {pos: Tu12Receiver() for pos in wanted}
@@ -565,12 +569,14 @@ class StmParser:
         self.last_b3[slot] = bip8(vc4)
         self.c2[slot].append(int(poh[2]))
         self.g1[slot].append(int(poh[3]))
+        self.vc4_frames[slot].append(len(self.records))
         h4 = int(poh[5])
         phase = self.phase[slot]
         if phase is not None and self.tu12:
             for local in range(63):
                 pos = slot * 63 + local
                 if pos in self.tu:
+                    self.tu[pos].now = len(self.records)
                     self.tu[pos].frame(phase, vc4[TU12_VC4_INDEX[local]])
         next_phase = h4 & 3
         if phase is not None and next_phase != (phase + 1) % 4:

@@ -121,26 +121,37 @@ def split_ais(data, run=8):
     return [s for s in segments if s[1] - s[0] >= 16]
 
 
-def check_segments(data, source, name, min_last_bits, slack=0):
+def check_segments(data, source, name, min_last_bits, slack=0, skips=0, hit_bytes=0):
     """Every segment between AIS runs is in order, and no segment restarts before the end of the last one.
 
-    slack allows the differential delay of the two SNCP copies at a switch.
+    slack allows the differential delay of the two SNCP copies at a switch. skips allows that many forward
+    jumps where the input itself lost bits, each followed by at most hit_bytes bytes found nowhere in the
+    source. The bytes passed over that way are counted in check_segments.hit.
     """
     previous_end = -1
     found = []
+    check_segments.hit = 0
     pieces = list(split_ais(data))
     while pieces:
         first, last = pieces.pop(0)
         bits = np.unpackbits(np.asarray(data[first:last], np.uint8))
         result = match_stream(bits, source, 1 << 20)
+        if (result is None or result[1] < 0) and hit_bytes:
+            hit_bytes -= 1
+            check_segments.hit += 1
+            if last - first > 9:
+                pieces.insert(0, (first + 1, last))
+            continue
         assert result is not None and result[1] >= 0, f"{name}: segment at byte {first} not found in the source"
         begin, at, matched, error = result
         if error is not None:
-            assert slack, f"{name}: segment at byte {first} broken after {matched} bits"
+            assert slack or skips, f"{name}: segment at byte {first} broken after {matched} bits"
+            skips -= 1
             cut = first + error // 8 + 1
             assert last - cut >= 16, f"{name}: segment at byte {first} broken after {matched} bits near its end"
             pieces.insert(0, (cut, last))
-        assert at > previous_end - slack, f"{name}: segment at byte {first} restarts at source bit {at}, before {previous_end}"
+        assert at > previous_end - slack, (
+            f"{name}: segment at byte {first} restarts at source bit {at}, before {previous_end}")
         previous_end = at + matched
         found.append((first, last, at, matched))
     assert found, f"{name}: no data segment"
@@ -321,7 +332,7 @@ async def error_counts(dut):
             value = await host.counter(number)
             seen[name].append(value - totals[name])
             totals[name] = value
-    await h.run_frames(6)
+    await h.run_frames(16)
     h.stop()
 
     model = StmParser(N, positions=active)
@@ -338,15 +349,16 @@ async def error_counts(dut):
         assert seen[name] == expected[name], f"{name}: counted {seen[name]}, model {expected[name]}"
 
     tx = h.parse_tx("w", positions=active)
-    m1 = [r["m1"] for r in tx.records[24:] if r["m1"]]
-    g1 = [g >> 4 for g in tx.g1[0][24:] if g >> 4]
+    m1 = [r["m1"] for r in tx.records[bursts[0] - 4:] if r["m1"]]
+    g1 = [g >> 4 for g, f in zip(tx.g1[0], tx.vc4_frames[0]) if f >= bursts[0] - 4 and g >> 4]
     dut._log.info(f"M1 on tx_w {m1}, G1 REI on tx_w slot 0 {g1}")
     assert m1 == expected["B2"], f"M1 carries {m1}, receiver B2 counts {expected['B2']}"
     assert g1 == expected["B3"], f"G1 REI carries {g1}, receiver B3 counts {expected['B3']}"
     rei_bad = []
     for pos in active:
         errored = sum(1 for e in model.tu[pos].bip_errors if e)
-        sent = sum(v["rei"] for v in tx.tu[pos].v5[6:])
+        tu = tx.tu[pos]
+        sent = sum(v["rei"] for v, f in zip(tu.v5, tu.frames) if f >= bursts[0] - 4)
         if errored != sent:
             rei_bad.append((pos, errored, sent))
     assert not rei_bad, f"V5 REI (position, errored blocks, REI sent): {rei_bad[:8]}"
@@ -628,9 +640,15 @@ async def pointer_events(dut):
     delta = {k: after[k] - before[k] for k in names}
     dut._log.info(f"AU-4 pointer counters of west slot 0: {delta}")
     assert delta == {"inc": 1, "dec": 1, "ndf": 1}, f"counted {delta}"
+    jumps = []
+    hits = []
     for e in active:
         _, data, _ = h.egress_bytes(e)
-        check_segments(data, west[e], f"egress E1 {e}", 20 * 256)
+        found = check_segments(data, west[e], f"egress E1 {e}", 20 * 256, skips=1, hit_bytes=64)
+        jumps.append(len(found) - 1)
+        hits.append(check_segments.hit)
+    dut._log.info(f"NDF with a pointer jump: {sum(1 for j in jumps if j)} of {len(active)} E1s jumped forward, "
+                  f"at most {max(hits)} errored bytes before the jump")
 
 
 @cocotb.test()

@@ -272,11 +272,13 @@ compares the demapped bits with the bytes that the mapper accepted.
      - Checks
    * - ``test_mapper_small``
      - N = 1, 128 frames
-     - 63 E1s at -200 to +200 ppm (stamps cross the 16-bit wrap 8 times), every bit of every E1 in order
+     - 61 E1s at -200 to +200 ppm (stamps cross the 16-bit wrap 8 times), every bit of every E1 in order
        from the first data VC-12, justification direction and rate, layout, labels, fixed stuff and NPI,
        pointer and NDF, BIP-2, signal label, J2 through a commit, REI across a lane switch, RDI and RFI,
        two unequipped positions and one equipped late, ingress loss with the status table, a slot break with
-       junk bytes on the ignored visits, refused and held table accesses, reset in mid-traffic
+       junk bytes on the ignored visits, refused and held table accesses, reset in mid-traffic with an access
+       in the first cycle after it, and two E1s at +3000 and -3000 ppm whose overflow and underflow slips are
+       matched pulse by pulse against their position and the ``TBL_MAPPER`` slip count
    * - ``test_mapper_large``
      - N = 16, 12 frames
      - 5 E1s on slots 0, 1, 5 and 15 at up to 200 ppm bit-exact, two lost E1s with all-ones, unequipped

@@ -553,6 +553,11 @@ async def mapper_small(dut):
     ppms = [rng.choice([-50.0, -35.0, -10.0, 0.0, 10.0, 35.0, 50.0]) for _ in range(E1S)]
     for e, p in ((0, 50.0), (1, -50.0), (2, 200.0), (3, -200.0), (4, 50.0), (5, -50.0)):
         ppms[e] = p
+    # beyond the C-12 range of about 977 ppm, so these two must overflow and underflow
+    fast, slow = 6, 7
+    ppms[fast] = 3000.0
+    ppms[slow] = -3000.0
+    slip_read = 95 * FRAME + 2000
     uneq = (60, 62)
     late = 61
     equip = [0 if e in uneq + (late,) else 1 for e in range(E1S)]
@@ -603,6 +608,7 @@ async def mapper_small(dut):
     bench.at(loss_end, go)
     for f in (41, 45, 47, 53):
         bench.at(f * FRAME + 2000, lambda b: b.host_queue.append((0, TBL_MAPPER, loss_e1, 0)))
+    bench.at(slip_read, lambda b: b.host_queue.extend([(0, TBL_MAPPER, e, 0) for e in (fast, slow, 10)]))
 
     # REI on copy A, a switch to copy B with a different count, then an error on B
     rei_changes = []
@@ -649,14 +655,15 @@ async def mapper_small(dut):
 
     # host accesses, the first after each reset waits for the RAM clear and reads the cleared table
     res = list(bench.host_results)
-    if len(res) != 23:
-        errors.append(f"{len(res)} host accesses completed, expected 23")
-        res = res + [((0, 0, 0, 0), 1, 0, 0)] * 23
-    for release, first in zip(bench.releases, (res.pop(0), res.pop(21))):
+    if len(res) != 26:
+        errors.append(f"{len(res)} host accesses completed, expected 26")
+        res = res + [((0, 0, 0, 0), 1, 0, 0)] * 26
+    for release, first in zip(bench.releases, (res.pop(0), res.pop(24))):
         if first[0] != (0, TBL_J2_TX, 12, 0) or first[1] or first[2] or first[3] < release + 4 * E1S:
             errors.append(f"first access after the reset at {release}: {first}")
-    if len(res) != 21:
-        errors.append(f"{len(res)} host accesses completed, expected 21")
+    slip_counts = [(r[2] >> 8) & 0xFF for r in res[21:24]]
+    if len(res) != 24:
+        errors.append(f"{len(res)} host accesses completed, expected 24")
     else:
         if any(r[1] for r in res[:8]):
             errors.append("a J2 table write was refused")
@@ -716,6 +723,14 @@ async def mapper_small(dut):
                     if want is not None and vc.data[35] != want:
                         errors.append(f"{name} frame {vc.frame}: J2 {vc.data[35]:#x} expected {want:#x}")
 
+            if pos in (fast, slow):
+                # saturated justification, bits are not checked across the slips
+                counts = [1023 + (1 - c1) + (1 - c2) for _, c1, c2 in (demap_c12(vc.data) for vc in data)]
+                want = 1025 if pos == fast else 1023
+                if counts.count(2048 - want) or counts.count(want) < 0.8 * len(counts):
+                    errors.append(f"{name}: justification not saturated: {counts}")
+                continue
+
             if pos == loss_e1 and seg == 0:
                 before = [vc for vc in run if vc.cycles[0] - MAP_LAT < loss_start and not is_ais(vc)]
                 gap = [vc for vc in run if loss_start + 2 * FRAME < vc.cycles[0] - MAP_LAT and
@@ -773,9 +788,27 @@ async def mapper_small(dut):
                 ((src < rdi_on or src > rdi_off + 8) and (v5 & 0x11)):
             errors.append(f"RDI and RFI of E1 {rdi_e1} frame {vc.frame}: V5 {v5:#x}")
 
-    # at most one slip, and only where the lost E1 stopped abruptly
-    if any(not loss_start < c < loss_start + FRAME for c in bench.slip_cycles) or len(bench.slip_cycles) > 1:
-        errors.append(f"unexpected slips at {bench.slip_cycles}")
+    # slips belong to the two E1s out of range, or once to the lost E1 where it stopped abruptly
+    slips = {}
+    for cycle in bench.slip_cycles:
+        src = cycle - 9
+        row, col = divmod(src % FRAME, COLS)
+        kind = COLUMN[(col - SOH_COLS) // N] if col >= SOH_COLS else ("soh",)
+        pos = (col % N) * 63 + kind[1] * 21 + kind[2] * 3 + kind[3] if kind[0] == "tu" else None
+        slips.setdefault(pos, []).append(src)
+    lost_slips = slips.pop(loss_e1, [])
+    if set(slips) - {fast, slow} or len(lost_slips) > 1 or \
+            any(not loss_start < c < loss_start + FRAME for c in lost_slips):
+        errors.append(f"unexpected slips: { {p: len(c) for p, c in slips.items()} }, lost E1 {lost_slips}")
+    dut._log.info(f"slips per E1 {fast}: {len(slips.get(fast, []))}, {slow}: {len(slips.get(slow, []))}, "
+                  f"lost E1: {len(lost_slips)}, TBL_MAPPER counts {slip_counts}")
+    per_pos = parse_beats(bench.beats, segments[0][0], segments[0][1], [])
+    for pos, got in zip((fast, slow, 10), slip_counts):
+        vcs = split_vc12(per_pos[pos], [], pos)
+        last_v5 = max(vc.cycles[0] - MAP_LAT for vc in vcs if vc.cycles[0] < slip_read)
+        want = len([c for c in slips.get(pos, []) if c < last_v5])
+        if got != want % 256 or (pos != 10 and want == 0):
+            errors.append(f"TBL_MAPPER slips of E1 {pos}: {got}, expected {want}")
 
     for e in errors[:40]:
         dut._log.error(e)

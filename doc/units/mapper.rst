@@ -194,9 +194,8 @@ e = fill - C:
 
 The centre holds for the V5 phase. While a block is read the visible fill dips by up to about 30 bits, so
 the store is re-centred only at V5: the read pointer is set to 41 bits behind the arrived bit count
-8 (W - 1) + round(D / 16), and the VC-12 is sent at the nominal rate. With offsets of up to 50 ppm the fill
-seen at the data reads stays between about 3 bits above the need of the byte and 1 byte inside the 72-bit
-limit.
+8 (W - 1) + round(D / 16), and the VC-12 is sent at the nominal rate. A model of the read and arrival
+pattern at 50 ppm leaves about 3 bits of margin against underflow and one byte against the 72-bit limit.
 
 Loss, unequipped and slips
 --------------------------

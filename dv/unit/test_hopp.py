@@ -704,10 +704,12 @@ async def resets_in_traffic(dut):
 
 @cocotb.test(skip=N < 16)
 async def concatenated_groups(dut):
-    """AU-4-4c led by slot 1 (members 5, 9, 13) formed while its leader runs, beside single AU-4s."""
+    """AU-4-4c on slots 1, 5, 9, 13 formed while slot 1 runs, AU-4-4c on 2, 6, 10, 14, and single AU-4s."""
     bench = Bench(dut, -20)
     group = bench.add_source([1, 5, 9, 13], 400, members_from=8)
-    singles = {s: bench.add_source([s], (60 + 45 * s) % UNITS) for s in range(N) if s not in (1, 5, 9, 13)}
+    bench.add_source([2, 6, 10, 14], 650)
+    grouped = (1, 5, 9, 13, 2, 6, 10, 14)
+    singles = {s: bench.add_source([s], (60 + 45 * s) % UNITS) for s in range(N) if s not in grouped}
     bench.at(16, group, "inc")
     bench.at(20, group, "dec")
     bench.at(14, singles[0], "ndf", 10)
@@ -718,14 +720,15 @@ async def concatenated_groups(dut):
     expect_clean(bench, list(range(N)), allowed, 6 * VC4)
     inc = bench.counts("inc_count_o")
     dec = bench.counts("dec_count_o")
-    for s in (1, 5, 9, 13):
+    for s in grouped:
         want = (1, 1) if s == 1 else (0, 0)
         assert (inc[s], dec[s]) == want, f"slot {s}: interpreted inc/dec {inc[s]}/{dec[s]}"
     lead = bench.readers[1]
     formed = [f for f, k in lead.events if k == "ndf" and bench.tx_stamp[f] >= 10]
     assert formed, f"the leader must send an NDF when its group forms {lead.events}"
-    for s in (5, 9, 13):
+    for s in (5, 9, 13, 6, 10, 14):
         assert bench.readers[s].matched >= 6 * VC4, f"member {s} carried too little"
+    for s in (5, 9, 13):
         assert all(f not in bench.readers[s].ais_frames for f in bench.tx_stamp if f > formed[0])
 
 

@@ -303,5 +303,5 @@ the output frames from one frame before it to a few frames after it. ``pytest dv
        line still aligned. Recovery, no stale byte, every byte once after.
    * - ``concatenated_groups``
      - 16
-     - AU-4-4c on slots 1, 5, 9, 13 formed while slot 1 runs, beside 12 single AU-4s. Leader NDF at formation,
-       member indications, labels and bytes.
+     - AU-4-4c on slots 1, 5, 9, 13 formed while slot 1 runs, AU-4-4c on slots 2, 6, 10, 14, and 8 single
+       AU-4s. Leader NDF at formation, member indications, labels and bytes, no member pointer events.

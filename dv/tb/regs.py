@@ -161,7 +161,7 @@ class Host:
         for _ in range(100000):
             ctrl = await self.apb.read(TBL_CTRL)
             if not (ctrl >> 17) & 1:
-                return not (ctrl >> 18) & 1
+                return not (ctrl >> 18) & 1 and (ctrl >> 19) & 1
         raise AssertionError("table write still busy")
 
     async def counter(self, number, bank=BANK_TOTAL):

@@ -16,6 +16,7 @@ import top_sim
     ("pointer_leak", 260),
     ("pointer_events", 200),
     ("msp_switch", 200),
+    ("add_table_swap", 120),
 ])
 def test_small(case, frames):
     top_sim.run(case, n=1, seed=7, frames=frames)

@@ -13,7 +13,7 @@ sys.path.insert(0, str(DV / "tb"))
 import regs  # noqa: E402
 from apb import Apb  # noqa: E402
 from harness import Harness, unwrap16, window_ptp  # noqa: E402
-from model import BitShifter, E1Source, StmBuilder, StmParser, match_stream  # noqa: E402
+from model import BitShifter, E1Source, StmBuilder, StmParser, find_bits, match_stream, tpos_triple  # noqa: E402
 from model.desync import DropChain  # noqa: E402
 from model.sdh import Geometry  # noqa: E402
 
@@ -320,6 +320,7 @@ async def error_counts(dut):
     counters = host.counters
     names = {"B1": counters.b1(0), "B2": counters.b2(0), "B3": counters.b3(0, 0)}
     totals = {name: await host.counter(number) for name, number in names.items()}
+    lo_before = {pos: await host.table_read(regs.TBL_LO_STS_A, 2 * pos + 1) for pos in active}
     first = builder_w.number + 2
     bursts = [first + 6 * k for k in range(6)]
     for k, frame in enumerate(bursts):
@@ -333,6 +334,7 @@ async def error_counts(dut):
             seen[name].append(value - totals[name])
             totals[name] = value
     await h.run_frames(16)
+    lo_after = {pos: await host.table_read(regs.TBL_LO_STS_A, 2 * pos + 1) for pos in active}
     h.stop()
 
     model = StmParser(N, positions=active)
@@ -354,6 +356,16 @@ async def error_counts(dut):
     dut._log.info(f"M1 on tx_w {m1}, G1 REI on tx_w slot 0 {g1}")
     assert m1 == expected["B2"], f"M1 carries {m1}, receiver B2 counts {expected['B2']}"
     assert g1 == expected["B3"], f"G1 REI carries {g1}, receiver B3 counts {expected['B3']}"
+    bip_bad = []
+    for pos in active:
+        counted = (lo_after[pos] - lo_before[pos]) & 0xFFFF
+        expected_bits = sum(e for e in model.tu[pos].bip_errors if e)
+        if counted != expected_bits:
+            bip_bad.append((pos, counted, expected_bits))
+    hit = sum(1 for pos in active if any(model.tu[pos].bip_errors[1:]))
+    dut._log.info(f"V5 BIP-2 counts of copy A match the model at {len(active) - len(bip_bad)} of {len(active)} "
+                  f"positions, {hit} of them errored")
+    assert not bip_bad, f"V5 BIP-2 (position, counted, model): {bip_bad[:8]}"
     rei_bad = []
     for pos in active:
         errored = sum(1 for e in model.tu[pos].bip_errors if e)
@@ -684,3 +696,58 @@ async def msp_switch(dut):
             worst = max(worst, (cycles[resumed[0][0]] - lost) / FC)
     dut._log.info(f"protected E1s resumed at most {worst:.2f} frames after the loss")
     assert worst <= 8 + (switched - lost) / FC, f"E1s resumed {worst:.2f} frames after the loss"
+
+
+def add_address(pos, enable=True):
+    slot, k, l, m = tpos_triple(pos)
+    return (int(enable) << 31) | (slot << 8) | ((k + 1) << 5) | ((l + 1) << 2) | (m + 1)
+
+
+def classify(containers, first, second):
+    """Label each VC-12 payload as from the first or second E1, all-ones, or neither."""
+    labels = []
+    for bits in containers:
+        if bits.all():
+            labels.append("ones")
+            continue
+        probe = bits[8:72]
+        if find_bits(first.bits(0, 1 << 19), probe) >= 0:
+            labels.append("A")
+        elif find_bits(second.bits(0, 1 << 19), probe) >= 0:
+            labels.append("B")
+        else:
+            labels.append("mixed")
+    return labels
+
+
+@cocotb.test()
+async def add_table_swap(dut):
+    """A duplicate add address is refused, and a three-step swap moves two E1s at one commit."""
+    h, apb, host = await bring_up(dut)
+    active = active_e1s()
+    sources = e1_sources(101, active)
+    h.play_ingress(sources)
+    h.start_capture(keep_egress=False)
+    await h.run_frames(24)
+    a, b = active[5], active[10]
+    table = regs.TBL_VC12_XC
+    assert not await host.table_write(table, 4 * b, add_address(a)), "duplicate add address accepted"
+    assert await host.table_write(table, 4 * a, add_address(a, False)), "disable refused"
+    assert await host.table_write(table, 4 * b, add_address(a)), "move to a released position refused"
+    assert not await host.table_write(table, 4 * active[20], add_address(a)), "second claim in one frame accepted"
+    assert await host.table_write(table, 4 * a, add_address(b)), "move to the other released position refused"
+    owner = await host.table_read(table, 4 * a + 3)
+    assert owner == (1 << 31) | b, f"shadow inverse entry of position {a} reads 0x{owner:08x}"
+    await host.commit()
+    await h.run_frames(36)
+    h.stop()
+    tx = h.parse_tx("w", positions=[a, b])
+    for pos, before, after in ((a, sources[a], sources[b]), (b, sources[b], sources[a])):
+        labels = classify(tx.tu[pos].bits, before, after)
+        dut._log.info(f"position {pos} per multiframe: {''.join(l[0] for l in labels)}")
+        text = "".join("x" if l == "mixed" else l[0] for l in labels)
+        assert "A" in text and "B" in text, f"position {pos}: {text}"
+        assert text.rfind("A") < text.find("B"), f"position {pos}: old E1 after the new one ({text})"
+        assert text.count("x") <= 1, f"position {pos}: {text.count('x')} multiframes from neither E1"
+        tail = np.concatenate(tx.tu[pos].bits[text.find("B"):])
+        check_bits(tail, after, f"position {pos} after the swap", 4 * 1024)

@@ -70,7 +70,7 @@ module cpd_tb_top
 
   initial begin
     wait (clocks_go);
-    tx_edge_fs = 0;
+    tx_edge_fs = $time * 1000;
     forever begin
       tx_edge_fs += tx_half_fs;
       #((tx_edge_fs / 1000) - $time);
@@ -80,7 +80,7 @@ module cpd_tb_top
 
   initial begin
     wait (clocks_go);
-    rx_w_edge_fs = rx_w_start_fs;
+    rx_w_edge_fs = $time * 1000 + rx_w_start_fs;
     forever begin
       rx_w_edge_fs += loop_en ? tx_half_fs : rx_w_half_fs;
       #((rx_w_edge_fs / 1000) - $time);
@@ -90,7 +90,7 @@ module cpd_tb_top
 
   initial begin
     wait (clocks_go);
-    rx_e_edge_fs = rx_e_start_fs;
+    rx_e_edge_fs = $time * 1000 + rx_e_start_fs;
     forever begin
       rx_e_edge_fs += loop_en ? tx_half_fs : rx_e_half_fs;
       #((rx_e_edge_fs / 1000) - $time);

@@ -1,0 +1,91 @@
+#!/usr/bin/env python3
+"""Apply each mutant of mutants.tsv to a copy of rtl/ and run its test; the test must fail."""
+
+import argparse
+import csv
+import os
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+REPO = Path(__file__).resolve().parents[2]
+HERE = Path(__file__).resolve().parent
+TABLE = HERE / "mutants.tsv"
+WAIVED = HERE / "waived.tsv"
+WORK = REPO / "build" / "mutants"
+MAX_WAIVED = 2
+
+
+def apply(row, root):
+    shutil.copytree(REPO / "rtl", root / "rtl")
+    path = root / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        return "line-gone"
+    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+    return "applied"
+
+
+def builds(root, row):
+    folder = Path(row["file"]).parent
+    files = [root / "rtl" / "cpd_pkg.sv"] + sorted((root / "rtl" / "common").glob("*.sv"))
+    files += sorted((root / folder).glob("*.sv"))
+    result = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+                             "+define+CPD_N=1", *map(str, files)], capture_output=True, text=True)
+    return result.returncode == 0
+
+
+def run_one(row):
+    root = WORK / f"m{row['id']}"
+    shutil.rmtree(root, ignore_errors=True)
+    root.mkdir(parents=True)
+    state = apply(row, root)
+    if state != "applied":
+        return row["id"], state, ""
+    if not builds(root, row):
+        return row["id"], "no-build", ""
+    env = dict(os.environ, CPD_RTL=str(root / "rtl"), CPD_BUILD=str(root / "sim"))
+    log = root / "test.log"
+    with log.open("w") as fh:
+        result = subprocess.run([sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider", row["test"]],
+                                cwd=REPO, env=env, stdout=fh, stderr=subprocess.STDOUT, timeout=1800)
+    return row["id"], "killed" if result.returncode != 0 else "survived", str(log)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--id", action="append")
+    args = parser.parse_args()
+
+    with TABLE.open() as fh:
+        rows = list(csv.DictReader(fh, delimiter="\t"))
+    if args.id:
+        rows = [row for row in rows if row["id"] in args.id]
+    waived = {}
+    if WAIVED.exists():
+        with WAIVED.open() as fh:
+            waived = {row["id"]: row["reason"] for row in csv.DictReader(fh, delimiter="\t")}
+    assert len(waived) <= MAX_WAIVED, "more than two waived mutants"
+
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(run_one, rows))
+
+    survivors = []
+    for ident, state, log in results:
+        note = waived.get(ident, "")
+        print(f"mutant {ident}: {state}" + (f" (waived: {note})" if note and state == "survived" else ""))
+        if state == "survived" and ident not in waived:
+            survivors.append(ident)
+    killed = sum(1 for _, state, _ in results if state == "killed")
+    print(f"mutants: {killed} killed, {len(survivors)} survived unwaived, {len(results)} in table")
+    sys.exit(1 if survivors else 0)
+
+
+if __name__ == "__main__":
+    main()

@@ -2,7 +2,7 @@ import pytest
 
 import top_sim
 
-# the whole block stops on wrapper assertions before any traffic, see the known issues in the README
+# start-up design assertions stop every top-level run
 STARTUP_ASSERTS = pytest.mark.xfail(
     reason="design assertions fire at start-up: cpd_ram_1r1w a_waddr_range in u_host.u_counters on the first "
            "tx_clk edge in reset, and a_raddr_range in u_lo_rx_b.u_mon.u_sts_ram 30 cycles after reset",

@@ -116,7 +116,8 @@ class XcModel:
                 beat = source(IDS[src], *inputs[src](s), frame, row, grp * N + s, s)
                 beat["renew"] = renew
                 d = beat["data"]
-                if o == 0 and renew and beat.get("hptr") and grp == 0 and d != 0xFF and d & 3 != 3:
+                concat = d >> 4 == 0b1001 and d & 3 == 3
+                if o == 0 and renew and beat.get("hptr") and grp == 0 and d != 0xFF and not concat:
                     beat["data"] = 0x90 | (d & 0x0F)
         beat.update(pos)
         return pack(beat)
@@ -239,6 +240,7 @@ async def xc_map(dut):
     def fail_west():
         dut.msp_enable.value = 1
         dut.sf.value = 0b01
+        bench.cfg["tx"][N - 1] = (XC_WEST, N - 1)
     await bench.check_frames(3, fail_west)
     assert dut.msp_east.value == 1
 

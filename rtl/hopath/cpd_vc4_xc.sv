@@ -251,7 +251,8 @@ module cpd_vc4_xc
         out_next[o].side.renew = r1_renew[o];
         // a new source starts with NDF unless the slot carries AIS or a concatenation indication
         if (o == int'(OUT_TX) && r1_renew[o] && r1_byte[o].hptr && r1_group == GROUP_W'(0) &&
-            r1_byte[o].data != 8'hFF && r1_byte[o].data[1:0] != 2'b11) begin
+            r1_byte[o].data != 8'hFF &&
+            !(r1_byte[o].data[7:4] == NDF_ENABLE && r1_byte[o].data[1:0] == 2'b11)) begin
           out_next[o].data[7:4] = NDF_ENABLE;
         end
       end

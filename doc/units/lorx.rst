@@ -150,8 +150,9 @@ Slot AIS, squelch and source changes
 The lane keeps one flag per slot, set from ``side.au_ais | side.squelch`` of every non-SOH beat of that
 slot. While the flag is set, ``sts_o``, ``pub_o`` and the host status word show TU-AIS for all 63 positions
 of the slot at once, and payload bytes of a squelched slot put their position into the AIS state without a
-beat. A slot in AU-AIS carries no payload labels, so the lane counts each rising edge of the flag. The first
-byte of a position after such an edge forces that position into the AIS state. Leaving AIS then takes an
+beat. A slot in AU-AIS carries no payload labels, so the lane counts each rising edge of the flag as seen on
+the slot's row 3 pointer bytes, which happens at most once per frame. The first byte of a position after
+such an edge forces that position into the AIS state. Leaving AIS then takes an
 NDF or three equal pointers, as it would after real AIS.
 
 ``side.renew`` marks the first frame after a slot's source changed. On the first renewed byte of a position

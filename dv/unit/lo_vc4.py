@@ -264,7 +264,6 @@ class LineBuilder:
                     if hptr:
                         self._slot_flag(slot, plan)
                     continue
-                self._slot_flag(slot, plan)
                 if plan.au_ais:
                     self.beats.append(lay.pack(row=row, col=col, slot=slot, data=0xFF, au_ais=1,
                                                squelch=int(plan.squelch), renew=int(plan.renew)))

@@ -35,7 +35,7 @@ module cpd_lo_rx
 
   // input register
   /* verilator lint_off UNUSEDSIGNAL */
-  // j1 and hptr are not needed, the labels locate every byte
+  // j1 is not needed, the labels locate every byte
   cpd_tx_beat_t beat_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -69,19 +69,26 @@ module cpd_lo_rx
 
   // per-slot AIS and squelch, with a generation count per rising edge
   logic [N-1:0]      slot_ais;
+  logic [N-1:0]      slot_ptr_ais;
   logic [N-1:0][1:0] slot_gen;
   logic              beat_ais;
 
   assign beat_ais = beat_q.side.au_ais | beat_q.side.squelch;
 
+  // the generation counts edges on the pointer bytes only, once per frame, because a justification
+  // stuff byte may carry a different squelch flag and a count that wraps would hide an AIS episode
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_ais <= '0;
-      slot_gen <= '0;
+      slot_ais     <= '0;
+      slot_ptr_ais <= '0;
+      slot_gen     <= '0;
     end else if (!beat_q.soh) begin
       slot_ais[beat_q.pos.slot] <= beat_ais;
-      if (beat_ais && !slot_ais[beat_q.pos.slot]) begin
-        slot_gen[beat_q.pos.slot] <= slot_gen[beat_q.pos.slot] + 1'b1;
+      if (beat_q.hptr) begin
+        slot_ptr_ais[beat_q.pos.slot] <= beat_ais;
+        if (beat_ais && !slot_ptr_ais[beat_q.pos.slot]) begin
+          slot_gen[beat_q.pos.slot] <= slot_gen[beat_q.pos.slot] + 1'b1;
+        end
       end
     end
   end

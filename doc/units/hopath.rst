@@ -24,6 +24,62 @@ side-band fields.
    * - VC-4 cross-connect
      - ``tm_i.pos`` delayed ``XC_LAT`` (N + 2) cycles on all three outputs
 
+.. list-table:: Ports beyond clock, reset and the stream (``beat_i``, ``beat_o``)
+   :header-rows: 1
+
+   * - Unit
+     - Port
+     - Direction
+     - Meaning
+   * - generator
+     - ``cfg_i``, ``cfg_xc_a_i``, ``msp_east_i``
+     - in
+     - Path settings, copy A sources and the MSP selection, used for G1
+   * - generator
+     - ``ho_sts_i[2]``, ``cnt_valid_i[2]``, ``cnt_i[2]``
+     - in
+     - Status and per-frame counts of the two monitors
+   * - generator
+     - ``reg_req_i``, ``reg_rsp_o``, ``commit_i``, ``commit_busy_o``
+     - in, out
+     - Host table port and commit
+   * - generator
+     - ``exp_req_o[2]``, ``exp_rsp_i[2]``, ``exp_busy_i[2]``
+     - out, in
+     - Table requests passed on to each monitor, and their answers and busy
+   * - monitor
+     - ``cfg_i``
+     - in
+     - Path settings
+   * - monitor
+     - ``sts_o``, ``cnt_valid_o``, ``cnt_o``
+     - out
+     - Status levels and per-frame counts per slot
+   * - monitor
+     - ``commit_i``, ``exp_req_i``, ``exp_rsp_o``, ``exp_busy_o``
+     - in, out
+     - Table requests from the generator
+   * - cross-connect
+     - ``cfg_tx_i``, ``cfg_a_i``, ``cfg_b_i``, ``cfg_msp_i``
+     - in
+     - Source of every output slot and the MSP settings
+   * - cross-connect
+     - ``tm_i``, ``west_i``, ``east_i``, ``add_i``
+     - in
+     - Timing and the three inputs, all at the same position
+   * - cross-connect
+     - ``sf_i[1:0]``, ``sd_i[1:0]``
+     - in
+     - Line SF and SD, bit 0 west
+   * - cross-connect
+     - ``tx_o``, ``a_o``, ``b_o``
+     - out
+     - Transmit slots and drop copies A and B
+   * - cross-connect
+     - ``msp_east_o``, ``msp_switch_o``
+     - out
+     - Selected line (1 east) and a one-cycle pulse when it changes
+
 POH generator
 -------------
 

@@ -414,3 +414,8 @@ Measured on the small build:
    * - Pointer leak, ``leak_rate`` = 0
      - steps of at most 1/8 UI, absorbed within 64 frames
      - largest step 0.125 UI, at most 0.16 UI from the final phase 64 frames after the adjustment
+
+The unit has not been through the place-and-route flow. A synthesis of the large build at the slow corner,
+with gate sizing on a wire-load model, an ideal clock and the RAMs replaced by flops, left 30 ps of setup
+slack at 311.04 MHz. The worst path runs from the destuffer's stage register through the byte assembly to
+the store write data.

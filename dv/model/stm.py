@@ -150,33 +150,70 @@ class Vc4Source:
         return vc4
 
 
-class Au4Placer:
-    """One AU-4 of the upstream line with scripted pointer events."""
+class Vc4cSource:
+    """VC-4-Xc of random payload: POH in column 0, fixed stuff in columns 1 to X - 1."""
 
-    def __init__(self, vc4, pointer=ADD_AU4_PTR):
+    def __init__(self, width, seed=1, c2=0x12):
+        self.width = width
+        self.rng = np.random.default_rng(seed)
+        self.j1 = trace_frame("CPD VC4-XC")
+        self.c2 = c2
+        self.number = 0
+        self.last_b3 = 0
+
+    def next(self):
+        cols = VC4_COLS * self.width
+        vc4 = self.rng.integers(0, 256, (ROWS, cols), dtype=np.uint8)
+        vc4[:, 1:self.width] = 0
+        vc4[:, 0] = [self.j1[self.number % 16], self.last_b3, self.c2, 0, 0, 0xFC, 0, 0, 0]
+        flat = vc4.reshape(-1)
+        self.last_b3 = bip8(flat)
+        self.number += 1
+        return flat
+
+
+def group_positions(geo, width, slot):
+    """Payload line indexes of an AU-4 (width 1) or of the AU-4-Nc group (width N), offset 0 first."""
+    if width == 1:
+        return geo.payload_positions[slot], geo.h3(slot)
+    idx = []
+    for row in list(range(3, ROWS)) + list(range(0, 3)):
+        idx.extend(row * geo.cols + geo.soh_cols + np.arange(VC4_COLS * width))
+    h3 = [geo.at(3, c) for c in range(6 * geo.n, 9 * geo.n)]
+    return np.array(idx), h3
+
+
+class Au4Placer:
+    """One AU-4, or the AU-4-Nc group, of the upstream line with scripted pointer events."""
+
+    def __init__(self, vc4, pointer=ADD_AU4_PTR, width=1):
         self.vc4 = vc4
+        self.width = width
+        self.size = VC4_BYTES * width
+        self.unit = 3 * width
         self.pointer = pointer
-        self.stream = Stream(VC4_BYTES, lambda k: vc4.next(), (1566 - 3 * pointer) % VC4_BYTES)
+        self.stream = Stream(self.size, lambda k: vc4.next(), (1566 * width - self.unit * pointer) % self.size)
         self.pending = []
         self.ais = False
         self.after_ais = False
-        self.invalid = False
-        self.concat = False
 
     def script(self, event, value=None):
         self.pending.append((event, value))
 
     def frame(self, frame, geo, slot):
-        positions = geo.payload_positions[slot]
+        positions, h3 = group_positions(geo, self.width, slot)
+        split = 1566 * self.width
+        followers = [s for s in range(slot + 1, slot + self.width)]
         if self.ais:
-            self.stream.take(VC4_BYTES)
+            self.stream.take(self.size)
             frame[positions] = 0xFF
-            frame[geo.h1(slot)] = 0xFF
-            frame[geo.h2(slot)] = 0xFF
-            frame[geo.h3(slot)] = 0xFF
+            for s in [slot] + followers:
+                frame[geo.h1(s)] = 0xFF
+                frame[geo.h2(s)] = 0xFF
+            frame[h3] = 0xFF
             self.after_ais = True
             return
-        frame[positions[1566:]] = self.stream.take(VC4_BYTES - 1566)
+        frame[positions[split:]] = self.stream.take(self.size - split)
         event, value = (None, None)
         if self.pending:
             event, value = self.pending.pop(0)
@@ -198,33 +235,39 @@ class Au4Placer:
         h1, h2 = pointer_word(word_value, ndf, 0b10, invert)
         frame[geo.h1(slot)] = h1
         frame[geo.h2(slot)] = h2
-        frame[geo.h3(slot)] = 0x00
+        for s in followers:
+            frame[geo.h1(s)] = H1_CONCAT
+            frame[geo.h2(s)] = H2_CONCAT
+        frame[h3] = 0x00
         if event == "dec":
-            frame[geo.h3(slot)] = self.stream.take(3)
-            frame[positions[:1566]] = self.stream.take(1566)
+            frame[h3] = self.stream.take(self.unit)
+            frame[positions[:split]] = self.stream.take(split)
             self.pointer = (self.pointer - 1) % AU4_OFFSETS
         elif event == "inc":
-            frame[positions[:3]] = 0x00
-            frame[positions[3:1566]] = self.stream.take(1563)
+            frame[positions[:self.unit]] = 0x00
+            frame[positions[self.unit:split]] = self.stream.take(split - self.unit)
             self.pointer = (self.pointer + 1) % AU4_OFFSETS
         else:
             if event == "ndf":
                 self.pointer = value
-                self.stream.restart(3 * self.pointer)
-            frame[positions[:1566]] = self.stream.take(1566)
+                self.stream.restart(self.unit * self.pointer)
+            frame[positions[:split]] = self.stream.take(split)
 
 
 class StmBuilder:
     """Upstream multiplexer: STM-N frames with VC-4s of asynchronously mapped E1s."""
 
-    def __init__(self, n, sources, pointers=None, tu_pointers=None, j0_text="CPD WEST", phase=0):
+    def __init__(self, n, sources, pointers=None, tu_pointers=None, j0_text="CPD WEST", phase=0, concat=False):
         self.geo = Geometry(n)
         self.n = n
         self.vc12s = {}
         self.tu12s = {}
         self.vc4s = []
         self.au4s = []
-        for slot in range(n):
+        if concat:
+            self.vc4s.append(Vc4cSource(n))
+            self.au4s.append(Au4Placer(self.vc4s[0], ADD_AU4_PTR if pointers is None else pointers[0], width=n))
+        for slot in range(0 if concat else n):
             placers = []
             for local in range(63):
                 pos = slot * 63 + local
@@ -314,8 +357,8 @@ class StmBuilder:
             frame[index] = self.dcc_r[i] if i < len(self.dcc_r) else 0
         grid[3, self.n:3 * self.n] = Y_BYTE
         grid[3, 4 * self.n:6 * self.n] = 0xFF
-        for slot, au4 in enumerate(self.au4s):
-            au4.frame(frame, geo, slot)
+        for index, au4 in enumerate(self.au4s):
+            au4.frame(frame, geo, index * au4.width)
         if self.ms_ais:
             grid[3:, :] = 0xFF
         else:
@@ -468,14 +511,16 @@ class Tu12Receiver:
 class StmParser:
     """Downstream multiplexer: checks and takes apart aligned STM-N frames."""
 
-    def __init__(self, n, tu12=True, positions=None):
+    def __init__(self, n, tu12=True, positions=None, concat=False):
         self.geo = Geometry(n)
         self.n = n
+        self.width = n if concat else 1
+        self.concat_ok = []
         self.prev_line = None
         self.prev_frame = None
         self.records = []
         self.au = [PointerInterpreter(AU4_OFFSETS) for _ in range(n)]
-        self.vc4 = [Assembler(VC4_BYTES) for _ in range(n)]
+        self.vc4 = [Assembler(VC4_BYTES * self.width) for _ in range(n)]
         self.au_event = [None] * n
         self.vc4_count = [0] * n
         self.last_b3 = [None] * n
@@ -485,7 +530,7 @@ class StmParser:
         self.c2 = [[] for _ in range(n)]
         self.g1 = [[] for _ in range(n)]
         self.vc4_frames = [[] for _ in range(n)]
-        self.tu12 = tu12
+        self.tu12 = tu12 and not concat
         wanted = range(63 * n) if positions is None else positions
         self.tu = {pos: Tu12Receiver() for pos in wanted}
 
@@ -526,15 +571,20 @@ class StmParser:
         self.prev_line = line
         self.prev_frame = frame
         rec["pointers"] = []
-        for slot in range(self.n):
+        for slot in range(0, self.n, self.width):
             rec["pointers"].append(self._au4(frame, slot))
+        if self.width > 1:
+            followers = [(int(frame[geo.h1(s)]), int(frame[geo.h2(s)])) for s in range(1, self.n)]
+            self.concat_ok.append(all(f == (H1_CONCAT, H2_CONCAT) for f in followers))
         self.records.append(rec)
         return rec
 
     def _au4(self, frame, slot):
         geo = self.geo
-        positions = geo.payload_positions[slot]
-        self._vc4_feed(slot, frame[positions[1566:]], 1566)
+        positions, h3 = group_positions(geo, self.width, slot)
+        split = 1566 * self.width
+        unit = 3 * self.width
+        self._vc4_feed(slot, frame[positions[split:]], split)
         h1 = int(frame[geo.h1(slot)])
         h2 = int(frame[geo.h2(slot)])
         before = self.au[slot].value
@@ -546,14 +596,14 @@ class StmParser:
             return {"h1": h1, "h2": h2, "state": state, "event": event, "value": None}
         value = self.au[slot].value
         if event in ("ndf", "new") or not self.vc4[slot].synced:
-            self.vc4[slot].want(3 * value)
+            self.vc4[slot].want(unit * value)
             self.last_b3[slot] = None
         if event == "dec":
-            self._vc4_feed(slot, np.concatenate([frame[geo.h3(slot)], frame[positions[:1566]]]), -3)
+            self._vc4_feed(slot, np.concatenate([frame[h3], frame[positions[:split]]]), -unit)
         elif event == "inc":
-            self._vc4_feed(slot, frame[positions[3:1566]], 3)
+            self._vc4_feed(slot, frame[positions[unit:split]], unit)
         else:
-            self._vc4_feed(slot, frame[positions[:1566]], 0)
+            self._vc4_feed(slot, frame[positions[:split]], 0)
         return {"h1": h1, "h2": h2, "state": state, "event": event, "value": value, "before": before}
 
     def _vc4_feed(self, slot, data, first_offset):
@@ -561,7 +611,7 @@ class StmParser:
             self._vc4(slot, vc4)
 
     def _vc4(self, slot, vc4):
-        poh = vc4[np.arange(9) * VC4_COLS]
+        poh = vc4[np.arange(9) * VC4_COLS * self.width]
         errors = None
         if self.last_b3[slot] is not None:
             errors = popcount8(self.last_b3[slot] ^ poh[1])

@@ -240,3 +240,24 @@ def test_false_word_lands_off_grid():
     assert np.array_equal(bits[start:start + word.size], word)
     assert not any(parser.b3_errors[0][1:])
     _check_clean(sources, parser, 5 * 1024)
+
+
+def test_concatenated_group_round_trip():
+    builder = StmBuilder(4, {}, concat=True)
+    parser = StmParser(4, concat=True)
+    for f in range(30):
+        if f == 8:
+            builder.script_au(0, "inc")
+        if f == 14:
+            builder.script_au(0, "dec")
+        if f == 20:
+            builder.script_au(0, "ndf", 100)
+        rec = parser.frame(builder.next_frame())
+        if f > 0:
+            assert rec["b1_errors"] == 0 and rec["b2_errors"] == 0
+    events = [r["pointers"][0]["event"] for r in parser.records]
+    assert events[8] == "inc" and events[14] == "dec" and events[20] == "ndf"
+    assert len(parser.records[0]["pointers"]) == 1
+    assert all(parser.concat_ok)
+    b3 = [e for e in parser.b3_errors[0] if e is not None]
+    assert len(b3) > 20 and not any(b3)

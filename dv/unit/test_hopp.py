@@ -4,7 +4,7 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer, ValueChange
+from cocotb.triggers import ClockCycles, ReadOnly, ValueChange
 
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
 
@@ -194,8 +194,6 @@ class SlotReader:
         self.expect = None
         self.matched = 0
         self.jumps = []
-        self.unmatched = 0
-        self.out_frames = []
         self.ais_frames = set()
 
     def issue(self, frame, kind):
@@ -282,7 +280,6 @@ class SlotReader:
                 if r == 3 and not w & W_HPTR:
                     self.issue(frame, "hptr-flag")
         self._match(frame, payload)
-        self.out_frames.append(frame)
 
     def _check_cell(self, frame, w, q, ptr, kind):
         if w & W_AIS:
@@ -334,7 +331,6 @@ class SlotReader:
                 if ok and (best is None or abs(cand - (n or 0)) < abs(best - (n or 0))):
                     best = cand
             if best is None:
-                self.unmatched += 1
                 self.issue(frame, "unmatched")
                 self.expect = None
                 k += 1
@@ -480,10 +476,6 @@ class Bench:
             rx = self.tx_stamp.get(tx_frame, 0)
             return any(e - before <= rx <= e + after for e in events)
         return allowed
-
-    def settled(self, from_rx):
-        first = min((f for f, rx in self.tx_stamp.items() if rx >= from_rx), default=None)
-        return first
 
 
 def expect_clean(bench, slots, allowed, min_bytes):

@@ -396,17 +396,27 @@ async def loop(dut):
     h.stop()
     start = h.tx_frames[0]["base"]
     worst_ptp = 0.0
+    worst_source = 0.0
     delivered = []
     for e in active:
         cycles, data, stamps = h.egress_bytes(e)
         bits = np.unpackbits(data.astype(np.uint8))
         begin, at, matched, _ = check_bits(bits, sources[e], f"looped E1 {e}", (frames - 60) * 256)
         delivered.append(matched)
-        figures = phase_figures(cycles[begin // 8:], stamps[begin // 8:], start + (frames - 40) * FC)
+        late = start + (frames - 40) * FC
+        figures = phase_figures(cycles[begin // 8:], stamps[begin // 8:], late)
         if figures:
             worst_ptp = max(worst_ptp, figures[0])
+        lane = h.ingress.lanes[e]
+        first_bits = at + 8 * np.arange(len(stamps) - begin // 8)
+        arrival = np.array([float(lane.start + k * lane.byte_time / 8) for k in first_bits])
+        delay = (stamps[begin // 8:] - arrival) % 65536
+        keep = cycles[begin // 8:] >= late
+        if keep.sum() > 64:
+            worst_source = max(worst_source, window_ptp(cycles[begin // 8:][keep], delay[keep], 32 * FC) / UI)
     dut._log.info(f"loop: {len(active)} E1s, {min(delivered)} to {max(delivered)} bits in order, "
-                  f"phase {worst_ptp:.3f} UI p-p over 32 frames")
+                  f"phase {worst_ptp:.3f} UI p-p over 32 frames about its own trend, "
+                  f"{worst_source:.3f} UI p-p against the ingress arrival times")
 
 
 @cocotb.test()

@@ -27,7 +27,7 @@ SMALL = [
 
 LARGE = [
     ("add_path", 60),
-    ("loop", 80),
+    ("loop", 90),
 ]
 
 

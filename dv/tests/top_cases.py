@@ -191,7 +191,7 @@ async def add_path(dut):
     sources = e1_sources(11, active)
     h.play_ingress(sources)
     h.start_capture(keep_egress=False)
-    frames = 40 if N == 1 else 20
+    frames = 40 if N == 1 else 32
     await h.run_frames(frames)
     h.stop()
     ttb_end = h.ttb.time(h.cycle())
@@ -391,7 +391,7 @@ async def loop(dut):
         await host.commit()
     h.play_ingress(sources)
     h.start_capture(keep_lines=False)
-    frames = 100 if N == 1 else 36
+    frames = 100 if N == 1 else 48
     await h.run_frames(frames)
     h.stop()
     start = h.tx_frames[0]["base"]
@@ -401,7 +401,7 @@ async def loop(dut):
     for e in active:
         cycles, data, stamps = h.egress_bytes(e)
         bits = np.unpackbits(data.astype(np.uint8))
-        begin, at, matched, _ = check_bits(bits, sources[e], f"looped E1 {e}", (frames - 60) * 256)
+        begin, at, matched, _ = check_bits(bits, sources[e], f"looped E1 {e}", max(4 * 1024, (frames - 60) * 256))
         delivered.append(matched)
         late = start + (frames - 40) * FC
         figures = phase_figures(cycles[begin // 8:], stamps[begin // 8:], late)

@@ -310,3 +310,24 @@ delivered exactly once and in order.
 Both runs pass. The longest wait from a source change to the first VC-12 beat of a position was 1.70 frames
 after AU-AIS at ``N = 1`` and 4.92 frames from NORM at ``N = 16``, against the limit of six frames that
 the test applies.
+
+Timing estimate
+---------------
+
+Each module was mapped at ``N = 16`` by Yosys and ABC onto the ASAP7 RVT slow-corner libraries, with the
+RAM wrappers as black boxes, buffering and sizing, and no wire load. This is an estimate of logic depth
+between registers and RAM ports, not a sign-off, and no layout has been run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30
+
+   * - Module
+     - Longest path (ps)
+   * - ``cpd_lo_ptr``
+     - 842
+   * - ``cpd_lo_mon``
+     - 1104
+   * - ``cpd_lo_rx`` (decode, tables, host port)
+     - 1170
+

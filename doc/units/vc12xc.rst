@@ -252,3 +252,12 @@ readbacks and lookups.
      - SF on A within one rotation, non-revertive hold, SF on B, both copies failed, wait-to-restore and its
        cancellation by clear, hold-off with a short and a long defect, forced, lockout and manual commands
        against SF, SD enable, SD on both copies, TIM with and without ``tim_sf``, disabled drops
+
+Timing estimate
+---------------
+
+Mapped at ``N = 16`` by Yosys and ABC onto the ASAP7 RVT slow-corner libraries, with the RAM wrappers as
+black boxes, buffering and sizing, and no wire load, the longest path between registers and RAM ports is
+910 ps in ``cpd_sncp_sel`` and 863 ps in the rest of ``cpd_vc12_xc``. This is an estimate, not a sign-off,
+and no layout has been run.
+

@@ -328,6 +328,6 @@ between registers and RAM ports, not a sign-off, and no layout has been run.
      - 842
    * - ``cpd_lo_mon``
      - 1104
-   * - ``cpd_lo_rx`` (decode, tables, host port)
+   * - ``cpd_lo_rx`` (whole lane, flattened)
      - 1170
 

@@ -258,6 +258,6 @@ Timing estimate
 
 Mapped at ``N = 16`` by Yosys and ABC onto the ASAP7 RVT slow-corner libraries, with the RAM wrappers as
 black boxes, buffering and sizing, and no wire load, the longest path between registers and RAM ports is
-910 ps in ``cpd_sncp_sel`` and 863 ps in the rest of ``cpd_vc12_xc``. This is an estimate, not a sign-off,
-and no layout has been run.
+910 ps for ``cpd_sncp_sel`` mapped alone and 863 ps for the whole ``cpd_vc12_xc`` flattened. This is an
+estimate, not a sign-off, and no layout has been run.
 

@@ -387,7 +387,8 @@ def test_desync_model_reset_and_table():
     rst_n[:4] = 0
     reset_at = 25 * fc + 777
     rst_n[reset_at:reset_at + 6] = 0
-    out, slips, regs = run_rtl("desync_model", stim, sel, rst_n, LOOP_CFG, seed=7, reg_at=reset_at + 6)
+    # the harness raises the request one cycle after reg_at, which is the first cycle out of reset
+    out, slips, regs = run_rtl("desync_model", stim, sel, rst_n, LOOP_CFG, seed=7, reg_at=reset_at + 5)
     count = compare_with_model(stim, sel, rst_n, out, slips)
     print(f"{count} egress bytes equal to the model, reset at cycle {reset_at}")
     after = [r for r in out if r[0] >= reset_at]

@@ -102,10 +102,17 @@ def build_stream(n, seed):
         a[27].events[10] = set_attr("rfi", 1)
         a[28].events.update({6: "inc", 10: "inc"})
         a[29].events.update({8: "ais", 9: "ais"})
-        notes["truth"] = {p: 235 * FRAME for p in list(range(10)) + [11, 21, 22, 23, 28]}
-        notes["truth"][10] = 11 * 4 * FRAME
+        # from acquisition to the squelch, and after the relabelled source took over
+        notes["truth"] = {p: [(0, 235 * FRAME)] for p in list(range(10)) + [11, 21, 22, 23, 28]}
+        notes["truth"][10] = [(0, 11 * 4 * FRAME)]
+        for p in range(63):
+            notes["truth"].setdefault(p, []).append((300 * FRAME, 320 * FRAME))
     else:
-        notes["truth"] = {p: sc["relabel"] * 2430 * n for p in range(63 * n)}
+        frame = 2430 * n
+        notes["truth"] = {p: [(0, sc["relabel"] * frame)] for p in range(63 * n)}
+        for p in range(63 * n):
+            if (p // 63) % 2 == 1:
+                notes["truth"][p].append((sc["relabel"] * frame, sc["frames"] * frame))
 
     current = list(sources)
     for f in range(sc["frames"]):
@@ -359,15 +366,15 @@ def check_lane(builder, notes, capture, log_path, n):
                 mismatches.append((position, seg_index, len(have), len(certain), first,
                                    have[first:first + 2], certain[first:first + 2]))
             delivered += len(have)
-        if position in notes["truth"]:
-            stop = notes["truth"][position]
-            outs = [w for w in segments[0] if w[0] == "out" and w[1] < stop]
+        for low, stop in notes["truth"].get(position, []):
+            outs = [w for w in segments[0] if w[0] == "out" and low <= w[1] < stop]
             assert outs, f"position {position} never acquired"
             start = outs[0][1]
             truth = [(ev[3], ev[2]) for ev in builder.events[position]
                      if start <= ev[0] < stop and ev[3] is not None]
             got_truth = [(w[2][0], w[2][1]) for w in outs]
-            assert got_truth == truth, f"position {position}: VC-12 bytes not delivered exactly once in order"
+            assert got_truth == truth, \
+                f"position {position}: VC-12 bytes from {low} not delivered exactly once in order"
 
         # host status words against the reference at the instant of each read
         for word, value, played in reads.get(position, []):

@@ -787,3 +787,38 @@ Each transmit port has a DCCR FIFO and a DCCM FIFO of 32 bytes, written through 
 the transmit SOH unit at the D byte positions (D1 to D3 from DCCR, D4 to D12 from DCCM), one byte per D
 byte in transmission order. When a FIFO is empty at a D byte, the idle byte 0x7E is sent instead. A write
 to a full FIFO is refused.
+
+Verification
+------------
+
+``dv/unit/test_host.py`` runs the unit in a harness with the timing generator (one-second interval
+shortened to 3 frames), both ``cpd_cfg_cdc`` instances on their own receive clocks, and table owners,
+status sources and DCC consumers played by the test. Expected values come from the register tables above
+and from sums of the stimulus kept by the test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``apb_basics``
+     - Identification, one wait state, every refusal rule, ``pready`` low through reset and an access
+       started in the first cycle after reset
+   * - ``config_registers``
+     - Reset value and field mask of every configuration register in both copies, refusal while pending
+   * - ``commit_at_frame_start``
+     - The active copy changes only in a frame-start cycle, once per commit, ``commit_o`` and toggle
+       timing, pending held by an owner's busy bit, commit-done event
+   * - ``table_access``
+     - Routing of all 16 table numbers, request held until ready, read data, refusals, waiting read of
+       ``TBL_RDATA``, writes refused while busy
+   * - ``counters``
+     - Snapshot banks over three one-second intervals (two in the large build) against the stimulus sums,
+       the total bank, refused indices
+   * - ``alarm_tree``
+     - Levels, edge and pulse events, W1C, a clear meeting a new event, masks, summaries and ``irq``
+   * - ``transmit_dcc``
+     - Byte order through the four FIFOs, refusal when full, level register
+   * - ``cfg_cdc_resets``
+     - Each reset alone after 1, 2, 3 and 2 further commits, an APB access in the first cycle after the
+       transmit reset, a flip that lands while a receive domain is in reset

@@ -1,62 +1,71 @@
 module cpd_tx_soh_tb
   import cpd_pkg::*;
 #(
-  parameter int unsigned SECOND_FRAMES = FRAMES_PER_SECOND
+    parameter int unsigned SECOND_FRAMES = FRAMES_PER_SECOND
 ) (
-  input  logic                   clk,
-  input  logic                   rst_n,
-  input  logic [1:0]             force_ms_ais,
-  input  logic [1:0]             force_ms_rdi,
-  input  logic [1:0]             auto_ms_rdi,
-  input  logic [1:0]             b1_inv,
-  input  logic [1:0]             b2_inv,
-  input  logic [15:0]            k1,
-  input  logic [9:0]             k2,
-  input  logic [7:0]             s1,
-  input  logic [15:0]            e1,
-  input  logic [15:0]            e2,
-  input  logic [15:0]            f1,
-  input  logic [255:0]           j0,
-  input  logic [1:0]             los,
-  input  logic [1:0]             lof,
-  input  logic [1:0]             ms_ais,
-  input  logic [1:0]             rpt_valid,
-  input  logic [19:0]            rpt_b2_err,
-  input  logic [3:0]             dcc_push,
-  input  logic [7:0]             dcc_data,
-  output logic [3:0]             dcc_pop,
-  output logic                   fs,
-  output logic [ROW_W-1:0]       row,
-  output logic [COL_W-1:0]       col,
-  output logic [SLOT_W-1:0]      slot,
-  output logic [1:0]             mf,
-  output logic [FRAME_W-1:0]     frame,
-  output logic                   sec,
-  output logic [TTB_W-1:0]       ttb,
-  output logic                   ttb_tick,
-  output logic [E1_W-1:0]        trib_slot,
-  output logic [7:0]             beat_data,
-  output logic [7:0]             tx_w_data,
-  output logic [7:0]             tx_e_data
+    input  logic               clk,
+    input  logic               rst_in_n,
+    input  logic               hold_off,
+    input  logic [        1:0] force_ms_ais,
+    input  logic [        1:0] force_ms_rdi,
+    input  logic [        1:0] auto_ms_rdi,
+    input  logic [        1:0] b1_inv,
+    input  logic [        1:0] b2_inv,
+    input  logic [       15:0] k1,
+    input  logic [        9:0] k2,
+    input  logic [        7:0] s1,
+    input  logic [       15:0] e1,
+    input  logic [       15:0] e2,
+    input  logic [       15:0] f1,
+    input  logic [      255:0] j0,
+    input  logic [        1:0] los,
+    input  logic [        1:0] lof,
+    input  logic [        1:0] ms_ais,
+    input  logic [        1:0] rpt_valid,
+    input  logic [       19:0] rpt_b2_err,
+    input  logic [        3:0] dcc_push,
+    input  logic [        7:0] dcc_data,
+    output logic [        3:0] dcc_pop,
+    output logic               fs,
+    output logic [  ROW_W-1:0] row,
+    output logic [  COL_W-1:0] col,
+    output logic [ SLOT_W-1:0] slot,
+    output logic [        1:0] mf,
+    output logic [FRAME_W-1:0] frame,
+    output logic               sec,
+    output logic [  TTB_W-1:0] ttb,
+    output logic               ttb_tick,
+    output logic [   E1_W-1:0] trib_slot,
+    output logic [        7:0] beat_data,
+    output logic [        7:0] tx_w_data,
+    output logic [        7:0] tx_e_data
 );
 
-  cpd_tx_time_t          tm;
-  cpd_tx_beat_t          beat;
-  cpd_cfg_txport_t [1:0] cfg;
-  cpd_line_sts_t         line_sts [2];
-  logic                  rpt_valid_u [2];
-  cpd_rx_report_t        rpt [2];
-  logic [1:0]            pop [2];
-  logic [1:0]            avail [2];
-  logic [7:0]            head [2][2];
-  logic [15:0]           payload;
+  // reset held from time zero, since input ports start with random values
+  logic hold = 1'b1;
+  logic rst_n;
+
+  always_comb rst_n = rst_in_n && !hold;
+
+  always @(posedge hold_off) hold = 1'b0;
+
+  cpd_tx_time_t           tm;
+  cpd_tx_beat_t           beat;
+  cpd_cfg_txport_t [ 1:0] cfg;
+  cpd_line_sts_t          line_sts   [2];
+  logic                   rpt_valid_u[2];
+  cpd_rx_report_t         rpt        [2];
+  logic            [ 1:0] pop        [2];
+  logic            [ 1:0] avail      [2];
+  logic            [ 7:0] head       [2] [2];
+  logic            [15:0] payload;
 
   cpd_tx_timing #(
-    .SECOND_FRAMES(SECOND_FRAMES)
+      .SECOND_FRAMES(SECOND_FRAMES)
   ) u_timing (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .tm_o (tm)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .tm_o (tm)
   );
 
   // payload source, a free-running 16-bit lfsr
@@ -103,35 +112,35 @@ module cpd_tx_soh_tb
   for (genvar p = 0; p < 2; p++) begin : g_port
     for (genvar k = 0; k < 2; k++) begin : g_kind
       cpd_host_dcc_fifo #(
-        .DEPTH(32)
+          .DEPTH(32)
       ) u_fifo (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .push_i (dcc_push[2*p+k]),
-        .data_i (dcc_data),
-        .full_o (),
-        .level_o(),
-        .avail_o(avail[p][k]),
-        .head_o (head[p][k]),
-        .pop_i  (pop[p][k])
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .push_i (dcc_push[2*p+k]),
+          .data_i (dcc_data),
+          .full_o (),
+          .level_o(),
+          .avail_o(avail[p][k]),
+          .head_o (head[p][k]),
+          .pop_i  (pop[p][k])
       );
       assign dcc_pop[2*p+k] = pop[p][k];
     end
   end
 
   cpd_tx_soh u_dut (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .cfg_i      (cfg),
-    .beat_i     (beat),
-    .line_sts_i (line_sts),
-    .rpt_valid_i(rpt_valid_u),
-    .rpt_i      (rpt),
-    .dcc_pop_o  (pop),
-    .dcc_avail_i(avail),
-    .dcc_byte_i (head),
-    .tx_w_data_o(tx_w_data),
-    .tx_e_data_o(tx_e_data)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cfg_i      (cfg),
+      .beat_i     (beat),
+      .line_sts_i (line_sts),
+      .rpt_valid_i(rpt_valid_u),
+      .rpt_i      (rpt),
+      .dcc_pop_o  (pop),
+      .dcc_avail_i(avail),
+      .dcc_byte_i (head),
+      .tx_w_data_o(tx_w_data),
+      .tx_e_data_o(tx_e_data)
   );
 
   assign fs = tm.pos.fs;

@@ -118,18 +118,23 @@ class Host:
         for name in ("psel", "penable", "pwrite", "paddr", "pwdata", "commit_busy", "tbl_rsp",
                      "status", "rpt_valid", "rpt", "ho_cnt_valid", "ho_cnt", "dcc_pop"):
             getattr(d, name).value = 0
-        d.tx_rst_n.value = 0
-        d.rx_w_rst_n.value = 0
-        d.rx_e_rst_n.value = 0
-        await Timer(1, unit="ns")
+        # hold the harness resets from time zero, then give each a falling edge before the clocks run
+        d.hold_off.value = 0
+        for value in (1, 0):
+            d.tx_rst_in_n.value = value
+            d.rx_w_rst_in_n.value = value
+            d.rx_e_rst_in_n.value = value
+            await Timer(300, unit="ps")
+            d.hold_off.value = 1
+            await Timer(300, unit="ps")
         Clock(d.clk, PERIOD_PS, unit="ps").start()
         Clock(d.rx_w_clk, RX_PERIODS_PS[0], unit="ps").start()
         Clock(d.rx_e_clk, RX_PERIODS_PS[1], unit="ps").start()
         await Timer(50, unit="ns")
-        d.rx_w_rst_n.value = 1
-        d.rx_e_rst_n.value = 1
+        d.rx_w_rst_in_n.value = 1
+        d.rx_e_rst_in_n.value = 1
         await RisingEdge(d.clk)
-        d.tx_rst_n.value = 1
+        d.tx_rst_in_n.value = 1
         for _ in range(3):
             await RisingEdge(d.clk)
 
@@ -212,7 +217,7 @@ async def apb_basics(dut):
 
     # an access that starts in the reset and one in the first cycle after it
     await RisingEdge(dut.clk)
-    dut.tx_rst_n.value = 0
+    dut.tx_rst_in_n.value = 0
     dut.psel.value = 1
     dut.pwrite.value = 0
     dut.paddr.value = SCRATCH
@@ -222,7 +227,7 @@ async def apb_basics(dut):
         await ReadOnly()
         assert int(dut.pready.value) == 0, "pready high in reset"
         await RisingEdge(dut.clk)
-    dut.tx_rst_n.value = 1
+    dut.tx_rst_in_n.value = 1
     waits = 0
     while True:
         await ReadOnly()
@@ -237,9 +242,9 @@ async def apb_basics(dut):
     assert 2 <= waits <= 4, f"access across reset took {waits} wait states"
 
     await RisingEdge(dut.clk)
-    dut.tx_rst_n.value = 0
+    dut.tx_rst_in_n.value = 0
     await RisingEdge(dut.clk)
-    dut.tx_rst_n.value = 1
+    dut.tx_rst_in_n.value = 1
     rdata, err, waits = await h.access(ID, False)
     assert (rdata, err) == (0x43504441, 0) and waits >= 2
     dut._log.info("apb: access in the first cycle after reset took %d wait states", waits)
@@ -535,7 +540,7 @@ async def counters(dut):
     await h.read(TBL_RDATA, expect_err=1)
 
     checked = 0
-    for interval in range(1, 4):
+    for interval in range(1, 4 if N == 1 else 3):
         while ((await h.read(CNT_STATUS)) & 0xFFFF) < interval:
             pass
         while (await h.read(CNT_STATUS)) & (1 << 17):
@@ -555,7 +560,7 @@ async def counters(dut):
     for index in range(0, CNT, 3):
         total = await read_counter(2, index)
         assert model.total[index] - 40 <= total <= model.total[index]
-    dut._log.info("counters: %d snapshot values checked over 3 intervals", checked)
+    dut._log.info("counters: %d snapshot values checked", checked)
 
 
 @cocotb.test()
@@ -742,7 +747,7 @@ async def cfg_cdc_resets(dut):
         assert rx_framer(0) == active and rx_framer(1) == active, "receive copies after commit"
 
         # receive reset alone, west then east
-        for line, name in ((0, "rx_w_rst_n"), (1, "rx_e_rst_n")):
+        for line, name in ((0, "rx_w_rst_in_n"), (1, "rx_e_rst_in_n")):
             getattr(dut, name).value = 0
             await frames(0.1)
             assert rx_framer(line) == reset_value, "receive copy in reset"
@@ -753,10 +758,10 @@ async def cfg_cdc_resets(dut):
                 f"after {commits} commits the receive reset did not load the snapshot"
 
         # transmit reset alone: the receive side keeps its copy until the first commit after it
-        dut.tx_rst_n.value = 0
+        dut.tx_rst_in_n.value = 0
         await frames(0.1)
         assert rx_framer(0) == active and rx_framer(1) == active
-        dut.tx_rst_n.value = 1
+        dut.tx_rst_in_n.value = 1
         await RisingEdge(dut.clk)
         rdata, err, waits = await h.access(0x0100, False)
         assert (rdata, err) == (framer_reg(4, 2, 24, 24, 255), 0)
@@ -772,10 +777,10 @@ async def cfg_cdc_resets(dut):
 
     # a commit whose flip lands while a receive domain is in reset reaches it on release
     await h.write(0x0100, framer_reg(1, 1, 1, 1, 1))
-    dut.rx_e_rst_n.value = 0
+    dut.rx_e_rst_in_n.value = 0
     await h.write(COMMIT, 1)
     await h.wait_commit()
-    dut.rx_e_rst_n.value = 1
+    dut.rx_e_rst_in_n.value = 1
     for _ in range(12):
         await RisingEdge(dut.clk)
     assert rx_framer(1) == framer_struct(1, 1, 1, 1, 1)

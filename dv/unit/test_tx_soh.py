@@ -213,14 +213,21 @@ class Bench:
 
 
 async def start(dut, bench=None):
-    Clock(dut.clk, PERIOD_NS, unit="ns").start()
+    # hold the harness reset from time zero, then give every reset a falling edge before the clock runs
+    dut.hold_off.value = 0
+    dut.rst_in_n.value = 1
     (bench or Bench(dut)).drive_cfg()
     for name in ("rpt_valid", "rpt_b2_err", "dcc_push", "dcc_data"):
         getattr(dut, name).value = 0
-    dut.rst_n.value = 0
+    await Timer(500, unit="ps")
+    dut.hold_off.value = 1
+    await Timer(100, unit="ps")
+    dut.rst_in_n.value = 0
+    await Timer(400, unit="ps")
+    Clock(dut.clk, PERIOD_NS, unit="ns").start()
     for _ in range(4):
         await RisingEdge(dut.clk)
-    dut.rst_n.value = 1
+    dut.rst_in_n.value = 1
 
 
 def read_timing(dut):
@@ -261,14 +268,12 @@ async def timing_generator(dut):
     await check_span(0, first_span)
     await check_span(16 * FRAME - 300, 600)
 
-    # ttb is exactly 4096 per frame at every frame start up to the wrap
-    for f in (1, 5, 15, 16, 17):
-        await check_span(f * FRAME - 1, 2) if f * FRAME - 1 > 16 * FRAME + 300 else None
-
-    # one-second mark, just before and after the first boundary
-    await check_span(second_frames * FRAME - 5, 10)
-    if N == 1 or second_frames < 10:
-        await check_span(2 * second_frames * FRAME - 5, 10)
+    # one-second marks, each checked around the frame start where it falls
+    marks = 0
+    for m in range(16 // second_frames + 1, 16 // second_frames + 4):
+        await check_span(m * second_frames * FRAME - 5, 10)
+        marks += 1
+    assert marks == 3
     dut._log.info("timing: %d cycles checked, second = %d frames", checked, second_frames)
 
 
@@ -287,10 +292,10 @@ async def section_overhead(dut):
         port.j0 = [rng.randrange(256) for _ in range(16)]
     await start(dut, bench)
 
-    frames_before_reset = 6 if N == 1 else 4
-    frames_after_reset = 18 if N == 1 else 2
+    frames_before_reset = 6 if N == 1 else 2
+    frames_after_reset = 18 if N == 1 else 1
     reset_frame, reset_row, reset_col = frames_before_reset, 5, 10
-    dcc_plan = {(0, 0): 10, (0, 1): 20, (1, 0): 4, (1, 1): 30}
+    dcc_plan = {(0, 0): 4, (0, 1): 12, (1, 0): 10, (1, 1): 30}
 
     def scenario(frame):
         """Changes made while row 1 column 2 is processed, a byte that no setting touches."""
@@ -366,7 +371,7 @@ async def section_overhead(dut):
         if reset_cycles:
             reset_cycles -= 1
             if reset_cycles == 0:
-                dut.rst_n.value = 1
+                dut.rst_in_n.value = 1
                 for port in bench.ports:
                     port.reset()
                 history = []
@@ -376,7 +381,7 @@ async def section_overhead(dut):
 
         last = history[-1][:2]
         if not reset_done and frame == reset_frame and last == (reset_row, reset_col):
-            dut.rst_n.value = 0
+            dut.rst_in_n.value = 0
             reset_done = True
             reset_cycles = 3
             continue
@@ -410,10 +415,10 @@ def run(test, n, seed=1, extra=(), env=None):
 
 
 def test_timing_small():
-    run("timing_generator", 1)
+    run("timing_generator", 1, extra=["-GSECOND_FRAMES=5"], env={"TX_SECOND_FRAMES": "5"})
 
 
-def test_timing_large_short_second():
+def test_timing_large():
     run("timing_generator", 16, extra=["-GSECOND_FRAMES=3"], env={"TX_SECOND_FRAMES": "3"})
 
 

@@ -20,7 +20,6 @@ from model.sdh import Geometry  # noqa: E402
 N = int(os.environ.get("CPD_N", "1"))
 GEO = Geometry(N)
 FC = GEO.frame_bytes
-MF_BITS = 1024
 UI = 16
 
 

@@ -33,7 +33,7 @@ def scenario(n):
     """Frame numbers of the timeline, shared by the stream builder and the cocotb driver."""
     if n == 1:
         return {"frames": 340, "squelch": (240, 244), "au_ais": (270, 274), "renew": 274,
-                "relabel": 300, "reset": 320 * 2430 + 2430 // 2, "reads": [66, 120, 236, 242, 290, 330]}
+                "relabel": 300, "reset": 320 * 2430 + 2430 // 2, "reads": [66, 120, 236, 242, 290, 312, 330]}
     return {"frames": 20, "squelch": None, "au_ais": None, "renew": 13, "relabel": 13,
             "reset": None, "reads": [6, 19]}
 
@@ -213,19 +213,21 @@ async def lo_rx_run(dut):
     err, value, _, _ = await host_access(dut, TBL_J2_EXP, victim * 16 + 3)
     log["checks"].append(["held write in shadow", value == 0x55, value])
 
+    reset_done = False
     for frame in sc["reads"]:
-        await wait_played(dut, frame * FRAME + FRAME // 3)
-        for p in range(0, 63 * N, 1 if N == 1 else 37):
-            for word in (0, 1):
-                err, value, _, played = await host_access(dut, TBL_LO_STS_A, p * 2 + word)
-                log["reads"].append([p, word, value, played])
-        if sc["reset"] is not None and frame == 290:
+        if sc["reset"] is not None and not reset_done and frame * FRAME > sc["reset"]:
             await wait_played(dut, sc["reset"])
             dut.rst_n.value = 0
             await ClockCycles(dut.clk, 7)
             dut.rst_n.value = 1
             err, _, waited, _ = await host_access(dut, TBL_LO_STS_A, 1)
             log["checks"].append(["access after mid-traffic reset", err == 0 and waited >= 63 * N * 16, waited])
+            reset_done = True
+        await wait_played(dut, frame * FRAME + FRAME // 3)
+        for p in range(0, 63 * N, 1 if N == 1 else 37):
+            for word in (0, 1):
+                err, value, _, played = await host_access(dut, TBL_LO_STS_A, p * 2 + word)
+                log["reads"].append([p, word, value, played])
 
     await wait_played(dut, sc["frames"] * FRAME - 1)
     await ClockCycles(dut.clk, 20)
@@ -339,6 +341,7 @@ def check_lane(builder, notes, capture, log_path, n):
         return TRACE
 
     ref = LaneReference(builder, markers, tim_expected)
+    assert len(ref.resets) == (1 if n == 1 else 0), "mid-traffic reset not seen in the capture"
     reads = {}
     for p, word, value, played in log["reads"]:
         reads.setdefault(p, []).append((word, value, played))

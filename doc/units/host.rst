@@ -814,7 +814,7 @@ and from sums of the stimulus kept by the test.
        ``TBL_RDATA``, writes refused while busy
    * - ``counters``
      - Snapshot banks over three one-second intervals (two in the large build) against the stimulus sums,
-       the total bank, refused indices
+       the current and total banks once the stimulus stops, refused indices, clearing by a transmit reset
    * - ``alarm_tree``
      - Levels, edge and pulse events, W1C, a clear meeting a new event, masks, summaries and ``irq``
    * - ``transmit_dcc``

@@ -468,6 +468,11 @@ async def counters(dut):
             adds = []
             await RisingEdge(dut.clk)
             state["cycle"] += 1
+            if state.get("stop"):
+                for name in ("rpt_valid", "rpt", "ho_cnt_valid", "ho_cnt", "status"):
+                    getattr(dut, name).value = 0
+                state["stopped"] = True
+                return
             if fs:
                 plan["phase"] = 0
                 plan["rpt"] = [rng.randrange(FRAME - 1) if rng.random() < 0.9 else -1 for _ in range(2)]
@@ -555,11 +560,29 @@ async def counters(dut):
             checked += 1
         assert ((await h.read(CNT_STATUS)) & 0xFFFF) == interval, "reads ran past the next second"
 
-    # running total and current bank mid-interval, with the stimulus stopped
-    dut.rpt_valid.value = 0
-    for index in range(0, CNT, 3):
-        total = await read_counter(2, index)
-        assert model.total[index] - 40 <= total <= model.total[index]
+    # the total and current banks once the stimulus stops and its last frame is folded in
+    before = (await h.read(CNT_STATUS)) & 0xFFFF
+    state["stop"] = True
+    while not state.get("stopped"):
+        await RisingEdge(dut.clk)
+    for _ in range(FRAME + 2 * CNT + 10):
+        await RisingEdge(dut.clk)
+    advanced = ((await h.read(CNT_STATUS)) & 0xFFFF) - before
+    assert advanced in (0, 1)
+    for index in range(CNT):
+        assert await read_counter(2, index) == model.total[index], f"total {index}"
+        current = model.intervals[-1][index] if advanced == 0 else 0
+        assert await read_counter(1, index) == current, f"current {index}"
+
+    # a transmit reset clears every bank and the interval count
+    dut.tx_rst_in_n.value = 0
+    for _ in range(5):
+        await RisingEdge(dut.clk)
+    dut.tx_rst_in_n.value = 1
+    assert (await h.read(CNT_STATUS)) & 0x1FFFF == 0
+    for index in range(0, CNT, 5):
+        for bank in (0, 1, 2):
+            assert await read_counter(bank, index) == 0, f"bank {bank} counter {index} after reset"
     dut._log.info("counters: %d snapshot values checked", checked)
 
 

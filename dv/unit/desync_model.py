@@ -2,8 +2,6 @@
 
 import numpy as np
 
-from desync_stim import SNCP_LAT, TTB_MOD
-
 CENTRE_BYTES = 13
 FILL_CENTRE = 2176
 AVAIL_MIN = 2

@@ -1,11 +1,9 @@
 """Desynchronizer testbench: C-12 sources through both lanes, checked against the source E1 timelines."""
 
-import os
 import sys
 from pathlib import Path
 
 import numpy as np
-import pytest
 
 import cocotb
 from cocotb.clock import Clock
@@ -18,7 +16,6 @@ import cpd_sim  # noqa: E402
 from desync_stim import Path as TuPath, Stimulus  # noqa: E402
 
 HERE = Path(__file__).resolve().parent
-FRAME_TTB = 4096
 LOOP_CFG = dict(leak_rate=0, acq_frames=120, kp_shift=6, ki_shift=12, acq_kp_shift=2, acq_ki_shift=3)
 
 

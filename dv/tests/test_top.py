@@ -4,8 +4,10 @@ import top_sim
 
 # start-up design assertions stop every top-level run
 STARTUP_ASSERTS = pytest.mark.xfail(
-    reason="design assertions fire at start-up: cpd_ram_1r1w a_waddr_range in u_host.u_counters on the first "
-           "tx_clk edge in reset, and a_raddr_range in u_lo_rx_b.u_mon.u_sts_ram 30 cycles after reset",
+    reason="design assertions fire at start-up from random initial state: cpd_ram_1r1w a_waddr_range in "
+           "u_host.u_counters on the first tx_clk edge in reset, a_raddr_range in u_lo_rx_b.u_mon.u_sts_ram "
+           "about 30 cycles after reset, and at STM-16 cpd_rst_sync a_release_after_two in "
+           "g_line[0].u_rx_soh.u_cdc_tx_rst",
     strict=False,
 )
 

@@ -328,18 +328,21 @@ async def sncp_selector(dut):
     await b.status(0, e, 0)
     await b.status(1, e, 0)
 
-    # revertive with wait-to-restore of 3 frames
+    # revertive with wait-to-restore of 3 frames, counted from the frame of the first clean evaluation
     dut.cfg.value = pack_cfg(wtr=3, revertive=1)
     e = 4
     await b.status(0, e, AIS)
     await settle(b)
     assert (await b.probe(e))[0] == 1
+    await b.wait_for("tm_fs")
+    await RisingEdge(dut.clk)
     await b.status(0, e, 0)
-    await settle(b, 1.2)
+    await b.frames(2.9)
     assert (await b.probe(e))[0] == 1, "reverted before the wait-to-restore expired"
-    await settle(b, 2.5)
+    await b.frames(0.1)
+    await ClockCycles(dut.clk, 2 * E1S + 20)
     sel_b, _, _, _, switches = await b.probe(e)
-    assert sel_b == 0 and switches == 2, "did not revert after the wait-to-restore"
+    assert sel_b == 0 and switches == 2, "did not revert when the wait-to-restore expired"
 
     # a clear command during wait-to-restore reverts at once
     e = 8
@@ -355,20 +358,25 @@ async def sncp_selector(dut):
     await settle(b)
     assert (await b.probe(e))[0] == 0, "clear did not cancel the wait-to-restore"
 
-    # hold-off of 2 frames: a short defect is ignored, a long one switches late
+    # hold-off of 2 frames from the frame the defect is first seen: a short defect is ignored
     dut.cfg.value = pack_cfg(holdoff=2)
     e = 6
+    await b.wait_for("tm_fs")
+    await RisingEdge(dut.clk)
     await b.status(0, e, AIS)
     await b.frames(0.9)
     await b.status(0, e, 0)
     await settle(b, 2)
     sel_b, _, _, _, switches = await b.probe(e)
     assert sel_b == 0 and switches == 0, "switched on a defect shorter than the hold-off"
+    await b.wait_for("tm_fs")
+    await RisingEdge(dut.clk)
     await b.status(0, e, LOP)
-    await b.frames(0.9)
+    await b.frames(1.9)
     assert (await b.probe(e))[0] == 0, "switched before the hold-off expired"
-    await settle(b, 1.3)
-    assert (await b.probe(e))[0] == 1, "no switch after the hold-off"
+    await b.frames(0.1)
+    await ClockCycles(dut.clk, 2 * E1S + 20)
+    assert (await b.probe(e))[0] == 1, "no switch when the hold-off expired"
     await b.status(0, e, 0)
     dut.cfg.value = pack_cfg()
 

@@ -25,6 +25,7 @@ SMALL = [
     ("pointer_events", 200),
     ("msp_switch", 200),
     ("add_table_swap", 120),
+    ("jitter_settled", 420),
 ]
 
 LARGE = [

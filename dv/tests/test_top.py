@@ -26,6 +26,7 @@ SMALL = [
     ("msp_switch", 200),
     ("add_table_swap", 120),
     ("jitter_settled", 420),
+    ("sncp_switch", 200),
 ]
 
 LARGE = [

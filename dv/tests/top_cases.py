@@ -123,7 +123,8 @@ def split_ais(data, run=8):
 def check_segments(data, source, name, min_last_bits, slack=0, skips=0, hit_bytes=0):
     """Every segment between AIS runs is in order, and no segment restarts before the end of the last one.
 
-    slack allows the differential delay of the two SNCP copies at a switch. skips allows that many forward
+    A segment may end in all-ones bits short of a whole AIS byte. slack allows the differential delay of the
+    two SNCP copies at a switch. skips allows that many forward
     jumps where the input itself lost bits, each followed by at most hit_bytes bytes found nowhere in the
     source. The bytes passed over that way are counted in check_segments.hit.
     """
@@ -143,6 +144,8 @@ def check_segments(data, source, name, min_last_bits, slack=0, skips=0, hit_byte
             continue
         assert result is not None and result[1] >= 0, f"{name}: segment at byte {first} not found in the source"
         begin, at, matched, error = result
+        if error is not None and bits[error:].all():
+            error = None
         if error is not None:
             assert slack or skips, f"{name}: segment at byte {first} broken after {matched} bits"
             skips -= 1
@@ -687,15 +690,20 @@ async def msp_switch(dut):
         await h.run_frames(1)
     builder_w.los = True
     lost = h.cycle()
+    declared = None
     switched = None
     while switched is None:
-        status = await apb.read(regs.GLOBAL_STS)
-        if status & 1:
+        if declared is None and (await apb.read(regs.line_sts(0))) & regs.LINE_LOS:
+            declared = h.cycle()
+        if (await apb.read(regs.GLOBAL_STS)) & 1:
             switched = h.cycle()
         assert h.cycle() - lost < 10 * FC, "MSP did not move to east within 10 frames of the loss"
+    assert declared is not None, "MSP moved before LOS was seen on the west line"
     await h.run_frames(30)
     h.stop()
-    dut._log.info(f"MSP moved {(switched - lost) / FC:.2f} frames after the west line went dark")
+    dut._log.info(f"west LOS seen {(declared - lost) / FC:.2f} frames after the dark frames were queued, "
+                  f"MSP moved {(switched - declared) / FC:.2f} frames after LOS was seen")
+    assert switched - declared <= FC + 32, f"MSP moved {(switched - declared) / FC:.2f} frames after LOS"
     worst = 0.0
     for e in active:
         cycles, data, _ = h.egress_bytes(e)
@@ -791,3 +799,47 @@ async def jitter_settled(dut):
                       f"times, {trend[0]:.3f} UI about its own trend, largest step {trend[1]:.4f} UI")
         worst = max(worst, against_source)
     assert worst <= 0.25, f"output phase {worst:.3f} UI p-p over 32 frames"
+
+
+@cocotb.test()
+async def sncp_switch(dut):
+    """TU-AIS on copy A of a few E1s; the selector moves to copy B and the E1s carry on."""
+    h, apb, host, active, west, builder_w, builder_e = await drop_setup(dut, 111, rx_w_ppm=9.0, rx_e_ppm=-9.0)
+    h.start_capture(keep_lines=False)
+    await h.run_frames(60)
+    probes = active[3:9]
+    await apb.write(regs.GLOBAL_EVT, 0xFFFFFFFF)
+    for e in probes:
+        builder_w.tu12s[e].ais = True
+    queued = h.cycle()
+    declared = None
+    switched = None
+    while switched is None:
+        word = await host.table_read(regs.TBL_LO_STS_A, 2 * probes[0])
+        if declared is None and word & (1 << 7):
+            declared = h.cycle()
+        if (await apb.read(regs.GLOBAL_EVT)) & (1 << 9):
+            switched = h.cycle()
+        if h.cycle() - queued >= 24 * FC:
+            selector = await host.table_read(regs.TBL_SNCP_CMD, probes[0])
+            raise AssertionError(f"no SNCP switch event within 24 frames of the TU-AIS: lane A status of "
+                                 f"E1 {probes[0]} 0x{word:08x}, selector view 0x{selector:08x}")
+    await h.run_frames(30)
+    h.stop()
+    assert declared is not None, "SNCP moved before TU-AIS was seen on copy A"
+    dut._log.info(f"copy A TU-AIS seen {(declared - queued) / FC:.2f} frames after it was queued, SNCP switch "
+                  f"event {(switched - declared) / FC:.2f} frames later")
+    assert switched - declared <= FC + 64, f"SNCP moved {(switched - declared) / FC:.2f} frames after TU-AIS"
+    gaps = []
+    for e in active:
+        cycles, data, _ = h.egress_bytes(e)
+        segments = check_segments(data, west[e], f"egress E1 {e}", 20 * 256, slack=64)
+        if e in probes:
+            later = [s for s in segments if cycles[s[0]] > queued]
+            if len(segments) > 1 and later:
+                gaps.append((cycles[later[0][0]] - queued) / FC)
+        else:
+            assert len(segments) == 1, f"egress E1 {e} of an unprotected path broke: {segments}"
+    dut._log.info(f"switched E1s with an AIS gap: {len(gaps)} of {len(probes)}, resumed at most "
+                  f"{max(gaps) if gaps else 0:.2f} frames after the TU-AIS was queued")
+    assert all(g <= 8 + (declared - queued) / FC for g in gaps)

@@ -143,7 +143,7 @@ Ports
      - out
      - 1
      - ``tx_clk``
-     - Level interrupt, the OR of every unmasked event and status bit.
+     - Level interrupt, the OR of every unmasked event bit. A change of a status level raises an event.
 
 Tributary time base
 -------------------

@@ -6,8 +6,8 @@ from pathlib import Path
 from cocotb_tools.runner import get_results, get_runner
 
 REPO = Path(__file__).resolve().parent.parent
-RTL = REPO / "rtl"
-BUILD = REPO / "build" / "sim"
+RTL = Path(os.environ.get("CPD_RTL", REPO / "rtl")).resolve()
+BUILD = Path(os.environ.get("CPD_BUILD", REPO / "build" / "sim")).resolve()
 
 BUILD_ARGS = [
     "--assert",

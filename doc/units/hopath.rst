@@ -200,7 +200,7 @@ Concatenation
 ~~~~~~~~~~~~~
 
 A slot whose H1 and H2 carry the concatenation indication (NDF 1001, pointer bits 9 and 8 set, H2 0xFF)
-belongs to the group that starts at the nearest lower slot without it. Slot 0 always starts a group. The
+belongs to the group of slot s mod 4 when s is 4 or more and that slot carries no indication, and otherwise to the group of slot 0, because AUG-4 number a interleaves slots a, a + 4, a + 8 and a + 12. The
 group is checked once, at its first slot, with B3 compared against the parity of all its slots' bytes.
 Member slots report no counts, carry no ``mf_valid`` and show the status and squelch of their group.
 

@@ -25,6 +25,16 @@ H1_CONCAT = 0x93
 STS_BITS = ("ais", "lop", "tim", "uneq", "plm", "rdi", "lom", "concat")
 
 
+def group_head(concat, s):
+    """AUG-4 a interleaves slots a, a+4, a+8 and a+12 (G.707 byte interleaving of an AUG-16)."""
+    if not concat[s]:
+        return s
+    if s >= 4 and not concat[s % 4]:
+        return s % 4
+    return 0
+
+
+
 def popcount(v):
     return bin(v & 0xFF).count("1")
 
@@ -176,10 +186,9 @@ class PathModel:
             for s in range(N):
                 if prev[s] is not None and not old[s]:
                     parity = prev[s]
-                    m = s + 1
-                    while m < N and old[m]:
-                        parity ^= prev[m] if prev[m] is not None else 0
-                        m += 1
+                    for m in range(N):
+                        if m != s and group_head(old, m) == s:
+                            parity ^= prev[m] if prev[m] is not None else 0
                     b3_err[s] = popcount(rx_poh[s][1] ^ parity)
             for s in range(N):
                 for v in rx_poh[s]:

@@ -18,9 +18,9 @@ module cpd_rst_sync (
   assign rst_out_n = stage[1];
 
 `ifndef SYNTHESIS
-  a_release_after_two: assert property (
-    @(posedge clk) $rose(rst_out_n) |-> $past(rst_in_n, 1) && $past(rst_in_n, 2)
-  );
+  // both properties start from a sampled reset input, so random start-up state cannot trip them
+  a_held_in_reset: assert property (@(posedge clk) !rst_in_n |=> !rst_out_n);
+  a_release_after_two: assert property (@(posedge clk) !rst_in_n ##1 rst_in_n |=> !rst_out_n);
 `endif
 
 endmodule

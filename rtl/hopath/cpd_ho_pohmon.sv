@@ -377,6 +377,15 @@ module cpd_ho_pohmon
   end
 
   // group parity and head of each slot
+  // AUG-4 a interleaves slots a, a+4, a+8 and a+12, so a 4c member follows slot s mod 4 and a 16c member slot 0
+  function automatic slot_t group_head(logic conc[N], int unsigned s);
+    int unsigned base;
+    base = s % 4;
+    if (!conc[s]) return slot_t'(s);
+    if ((s >= 4) && !conc[base]) return slot_t'(base);
+    return '0;
+  endfunction
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int s = 0; s < int'(N); s++) begin
@@ -387,19 +396,11 @@ module cpd_ho_pohmon
     end else begin
       for (int s = 0; s < int'(N); s++) begin
         logic [7:0] parity;
-        logic chain;
         slot_t h;
-        parity = bip_prev[s];
-        chain  = 1'b1;
-        for (int m = s + 1; m < int'(N); m++) begin
-          chain = chain && concat[m];
-          if (chain) parity = parity ^ bip_prev[m];
-        end
-        h = slot_t'(s);
-        chain = 1'b1;
-        for (int m = s; m > 0; m--) begin
-          chain = chain && concat[m];
-          if (chain) h = slot_t'(m - 1);
+        h = group_head(concat, s);
+        parity = '0;
+        for (int m = 0; m < int'(N); m++) begin
+          if (group_head(concat, m) == slot_t'(s)) parity = parity ^ bip_prev[m];
         end
         grp_bip[s] <= parity;
         head[s] <= h;

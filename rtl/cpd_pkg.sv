@@ -515,11 +515,11 @@ package cpd_pkg;
     c.lo.deg_thr = 8'd2;
     c.sncp.wtr_frames = 16'd40000;
     c.desync.leak_rate = 3'd0;
-    c.desync.acq_frames = 8'd120;
+    c.desync.acq_frames = 8'd16;
     c.desync.kp_shift = 4'd6;
     c.desync.ki_shift = 4'd12;
-    c.desync.acq_kp_shift = 4'd2;
-    c.desync.acq_ki_shift = 4'd3;
+    c.desync.acq_kp_shift = 4'd3;
+    c.desync.acq_ki_shift = 4'd8;
     c.mapper.loss_visits = 8'd32;
     return c;
   endfunction

@@ -397,7 +397,7 @@ Both copies leave reset with the values in the table below.
    * -
      -
      - 15:8
-     - 120
+     - 16
      - ``desync.acq_frames``
    * -
      -
@@ -412,12 +412,12 @@ Both copies leave reset with the values in the table below.
    * -
      -
      - 27:24
-     - 2
+     - 3
      - ``desync.acq_kp_shift``
    * -
      -
      - 31:28
-     - 3
+     - 8
      - ``desync.acq_ki_shift``
    * - 0x01E0
      - ``MAPPER``

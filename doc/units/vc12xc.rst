@@ -138,8 +138,9 @@ is ahead of that E1's egress visit.
 
 Per copy, with the copy's drop enable:
 
-* SF = drop disabled, or TU-AIS, TU-LOP, UNEQ, or TIM while ``cfg_i.tim_sf`` is set (slot AIS and HO
-  squelch arrive as TU-AIS);
+* SF = drop disabled, or TU-AIS, TU-LOP, UNEQ, PLM, or TIM while ``cfg_i.tim_sf`` is set (slot AIS and HO
+  squelch arrive as TU-AIS). PLM is a signal fail because the destuffer cannot read C and S bits of another
+  mapping, so an E1 whose copies both show PLM carries all-ones;
 * SD = BIP-2 excessive while ``cfg_i.sd_enable`` is set.
 
 Hold-off applies to both SF and SD of a copy. The first evaluation that sees the defect records the low 8

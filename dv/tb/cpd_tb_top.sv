@@ -109,9 +109,24 @@ module cpd_tb_top
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 0;
   end
 
-  // diagnosis only, no test passes this
+  // power-on window: simulation starts from random flop state without the level-sensitive clear that an
+  // asynchronous reset gives in silicon, so design assertions are enabled only after every domain has seen
+  // its reset input low across four of its own clock edges
+  logic [2:0] tx_por_edges = '0;
+  logic [2:0] rx_w_por_edges = '0;
+  logic [2:0] rx_e_por_edges = '0;
+  logic       por_done = 1'b0;
+
+  always @(posedge tx_clk) if (!tx_rst_n && tx_por_edges != 3'd4) tx_por_edges <= tx_por_edges + 1'b1;
+  always @(posedge rx_w_clk) if (!rx_w_rst_n && rx_w_por_edges != 3'd4) rx_w_por_edges <= rx_w_por_edges + 1'b1;
+  always @(posedge rx_e_clk) if (!rx_e_rst_n && rx_e_por_edges != 3'd4) rx_e_por_edges <= rx_e_por_edges + 1'b1;
+
   initial begin
-    if ($test$plusargs("design_asserts_off")) $assertoff(0, u_dut);
+    $assertoff(0, u_dut);
+    wait (tx_por_edges == 3'd4 && rx_w_por_edges == 3'd4 && rx_e_por_edges == 3'd4);
+    por_done = 1'b1;
+    // diagnosis only, no test passes this
+    if (!$test$plusargs("design_asserts_off")) $asserton(0, u_dut);
   end
 
   always @(posedge tx_clk) begin

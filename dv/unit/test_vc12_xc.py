@@ -327,6 +327,14 @@ async def sncp_selector(dut):
     assert sel_b == 0 and squelch == 1, "both copies failed must squelch on A"
     await b.status(0, e, 0)
     await b.status(1, e, 0)
+    await settle(b)
+
+    # a label mismatch on A is a signal fail, so the clean B is taken
+    await b.status(0, e, PLM)
+    await settle(b)
+    sel_b, squelch, _, _, _ = await b.probe(e)
+    assert sel_b == 1 and squelch == 0, "PLM on A must select a clean B"
+    await b.status(0, e, 0)
 
     # revertive with wait-to-restore of 3 frames, counted from the frame of the first clean evaluation
     dut.cfg.value = pack_cfg(wtr=3, revertive=1)

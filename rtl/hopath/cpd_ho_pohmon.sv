@@ -379,10 +379,8 @@ module cpd_ho_pohmon
   // group parity and head of each slot
   // AUG-4 a interleaves slots a, a+4, a+8 and a+12, so a 4c member follows slot s mod 4 and a 16c member slot 0
   function automatic slot_t group_head(logic conc[N], int unsigned s);
-    int unsigned base;
-    base = s % 4;
     if (!conc[s]) return slot_t'(s);
-    if ((s >= 4) && !conc[base]) return slot_t'(base);
+    if ((s >= 4) && !conc[s%4]) return slot_t'(s % 4);
     return '0;
   endfunction
 

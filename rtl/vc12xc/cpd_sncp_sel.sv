@@ -189,8 +189,15 @@ module cpd_sncp_sel
     end
   end
 
-  assign sts_a_addr_o = tu12_pos(drop_a_i);
-  assign sts_b_addr_o = tu12_pos(drop_b_i);
+  // an entry read during the start-up clear or against a same-cycle write can hold any triple, so only a
+  // triple inside the build ever reaches the status RAM address
+  function automatic tpos_t drop_pos(cpd_tu12_addr_t a);
+    if ((int'(a.slot) < int'(N)) && (a.k < 2'd3) && (a.l < 3'd7) && (a.m < 2'd3)) return tu12_pos(a);
+    return '0;
+  endfunction
+
+  assign sts_a_addr_o = drop_pos(drop_a_i);
+  assign sts_b_addr_o = drop_pos(drop_b_i);
 
   // status arrives
   logic                     s2_valid;
@@ -239,8 +246,10 @@ module cpd_sncp_sel
   holdoff_t hold_b;
 
   always_comb begin
-    raw_sf_a = ~s2_en_a | sts_a_i.ais | sts_a_i.lop | sts_a_i.uneq | (sts_a_i.tim & cfg_i.tim_sf);
-    raw_sf_b = ~s2_en_b | sts_b_i.ais | sts_b_i.lop | sts_b_i.uneq | (sts_b_i.tim & cfg_i.tim_sf);
+    raw_sf_a = ~s2_en_a | sts_a_i.ais | sts_a_i.lop | sts_a_i.uneq | sts_a_i.plm |
+        (sts_a_i.tim & cfg_i.tim_sf);
+    raw_sf_b = ~s2_en_b | sts_b_i.ais | sts_b_i.lop | sts_b_i.uneq | sts_b_i.plm |
+        (sts_b_i.tim & cfg_i.tim_sf);
     raw_sd_a = s2_en_a & sts_a_i.exc & cfg_i.sd_enable;
     raw_sd_b = s2_en_b & sts_b_i.exc & cfg_i.sd_enable;
     hold_a =

@@ -64,11 +64,11 @@ def build(n):
     return build_dir
 
 
-def run(testcase, n=1, seed=1, frames=400, plusargs=()):
+def run(testcase, n=1, seed=1, frames=400, plusargs=(), module="top_cases"):
     build_dir = build(n)
     runner = _Verilator()
     results = runner.test(
-        test_module="top_cases",
+        test_module=module,
         hdl_toplevel="cpd_tb_top",
         hdl_toplevel_lang="verilog",
         testcase=testcase,

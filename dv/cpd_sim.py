@@ -7,7 +7,8 @@ from cocotb_tools.runner import get_results, get_runner
 
 REPO = Path(__file__).resolve().parent.parent
 RTL = Path(os.environ.get("CPD_RTL", REPO / "rtl")).resolve()
-BUILD = Path(os.environ.get("CPD_BUILD", REPO / "build" / "sim")).resolve()
+COVERAGE = os.environ.get("CPD_COVERAGE") == "1"
+BUILD = Path(os.environ.get("CPD_BUILD", REPO / "build" / ("coverage" if COVERAGE else "sim"))).resolve()
 
 BUILD_ARGS = [
     "--assert",
@@ -19,6 +20,13 @@ BUILD_ARGS = [
     "--timescale", "1ns/1ps",
     "-O2",
 ]
+if COVERAGE:
+    BUILD_ARGS += ["--coverage-line", "--coverage-user"]
+
+
+def coverage_plusargs(build_dir, run_name):
+    """Coverage data file of one simulation run, in its build folder; nothing outside a coverage run."""
+    return [f"+verilator+coverage+file+{build_dir}/{run_name}.dat"] if COVERAGE else []
 
 
 def rtl_files(*names):
@@ -69,7 +77,8 @@ def run(toplevel, sources, test_module, name, n=1, seed=1, testcase=None,
         hdl_toplevel=toplevel,
         testcase=testcase,
         seed=seed,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"] + list(plusargs),
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"] + list(plusargs)
+        + coverage_plusargs(build_dir, f"coverage_{testcase or 'all'}_{seed}"),
         build_dir=build_dir,
         test_dir=test_dir or Path(os.getcwd()),
         extra_env=env,

@@ -392,6 +392,118 @@ module cpd_tb_top
   dccr_west_hold :
   assert property (@(posedge tx_clk) tx_rst_n && dcc_valid[0] && !dcc_ready[0] |=> dcc_valid[0])
   else $error("dccr west dropped a byte before ready");
+
+  // cover points of the test plan, read back from the coverage data files
+  logic lines_in_frame;
+  logic [2:0] framer_offset;
+  logic framer_declare;
+  logic [N-1:0] ndf_slots = '0;
+  logic [63:0] ndf_cycle = '0;
+  logic au4_adjust_seen = 1'b0;
+  logic [63:0] au4_adjust_cycle = '0;
+  logic msp_pending = 1'b0;
+  logic [1:0] since_tx_release = '0;
+  logic [1:0] since_rx_w_release = '0;
+  logic [1:0] since_rx_e_release = '0;
+  logic [2:0] resets_last = '0;
+  logic [2:0] resets_fell;
+
+  assign lines_in_frame = !u_dut.rx_oof[0] && !u_dut.rx_oof[1];
+  assign framer_offset  = u_dut.g_line[0].u_rx_framer.declare_offset;
+  assign framer_declare = u_dut.g_line[0].u_rx_framer.declare;
+
+  // west pointer events, stamped in transmit cycles
+  always @(posedge rx_w_clk) begin
+    if (|u_dut.rx_ptr_ndf[0]) begin
+      ndf_slots <= u_dut.rx_ptr_ndf[0];
+      ndf_cycle <= cycle;
+    end
+    if (|(u_dut.rx_ptr_inc[0] | u_dut.rx_ptr_dec[0])) begin
+      au4_adjust_seen  <= 1'b1;
+      au4_adjust_cycle <= cycle;
+    end
+  end
+
+  // first payload byte of copy A after an MSP switch
+  always @(posedge tx_clk) begin
+    if (u_dut.msp_switch) msp_pending <= 1'b1;
+    else if (u_dut.xc_a_beat.pl && u_dut.xc_a_beat.side.mf_valid) msp_pending <= 1'b0;
+  end
+
+  // transmit cycles since each reset input rose, saturating
+  always @(posedge tx_clk) begin
+    since_tx_release   <= !tx_rst_n ? '0 : since_tx_release + 2'(since_tx_release != '1);
+    since_rx_w_release <= !rx_w_rst_n ? '0 : since_rx_w_release + 2'(since_rx_w_release != '1);
+    since_rx_e_release <= !rx_e_rst_n ? '0 : since_rx_e_release + 2'(since_rx_e_release != '1);
+    resets_last        <= {rx_e_rst_n, rx_w_rst_n, tx_rst_n};
+  end
+
+  assign resets_fell = resets_last & ~{rx_e_rst_n, rx_w_rst_n, tx_rst_n};
+
+  // framing
+  cp_frame_offset_0 :
+  cover property (@(posedge rx_w_clk) framer_declare && framer_offset == 3'd0);
+  cp_frame_offset_1 :
+  cover property (@(posedge rx_w_clk) framer_declare && framer_offset == 3'd1);
+  cp_frame_offset_2 :
+  cover property (@(posedge rx_w_clk) framer_declare && framer_offset == 3'd2);
+  cp_frame_offset_3 :
+  cover property (@(posedge rx_w_clk) framer_declare && framer_offset == 3'd3);
+  cp_frame_offset_4 :
+  cover property (@(posedge rx_w_clk) framer_declare && framer_offset == 3'd4);
+  cp_frame_offset_5 :
+  cover property (@(posedge rx_w_clk) framer_declare && framer_offset == 3'd5);
+  cp_frame_offset_6 :
+  cover property (@(posedge rx_w_clk) framer_declare && framer_offset == 3'd6);
+  cp_frame_offset_7 :
+  cover property (@(posedge rx_w_clk) framer_declare && framer_offset == 3'd7);
+  cp_false_word_rival :
+  cover property (@(posedge rx_w_clk) framer_declare && u_dut.g_line[0].u_rx_framer.rivals);
+
+  // pointers and multiframes
+  cp_au4_inc_after_ndf :
+  cover property (@(posedge rx_w_clk) |(u_dut.rx_ptr_inc[0] & ndf_slots) &&
+                  cycle - ndf_cycle > 64'(FB) / 2 && cycle - ndf_cycle < 64'(FB) * 3 / 2);
+  cp_au4_and_tu12_adjust :
+  cover property (@(posedge tx_clk) u_dut.vc12_a.valid && (u_dut.vc12_a.inc || u_dut.vc12_a.dec) &&
+                  au4_adjust_seen && cycle - au4_adjust_cycle < 64'(FB) * 4);
+  cp_h4_sequence_error :
+  cover property (@(posedge tx_clk) (u_dut.g_line[0].u_ho_pohmon.poh_h4 && u_dut.g_line[0].u_ho_pohmon.h4_err) ||
+                  (u_dut.g_line[1].u_ho_pohmon.poh_h4 && u_dut.g_line[1].u_ho_pohmon.h4_err));
+
+  // protection
+  cp_msp_switch_mid_multiframe :
+  cover property (@(posedge tx_clk) msp_pending && u_dut.xc_a_beat.pl && u_dut.xc_a_beat.side.mf_valid &&
+                  u_dut.xc_a_beat.side.mf != 2'd0);
+  cp_sncp_switch :
+  cover property (@(posedge tx_clk) por_done && u_dut.sncp_switch);
+
+  // resets alone in traffic, and an access right after each
+  cp_reset_tx_alone :
+  cover property (@(posedge tx_clk) por_done && resets_fell == 3'b001 && rx_w_rst_n && rx_e_rst_n &&
+                  lines_in_frame);
+  cp_reset_rx_west_alone :
+  cover property (@(posedge tx_clk) por_done && resets_fell == 3'b010 && tx_rst_n && rx_e_rst_n &&
+                  !u_dut.rx_oof[0]);
+  cp_reset_rx_east_alone :
+  cover property (@(posedge tx_clk) por_done && resets_fell == 3'b100 && tx_rst_n && rx_w_rst_n &&
+                  !u_dut.rx_oof[1]);
+  cp_access_after_tx_reset :
+  cover property (@(posedge tx_clk) por_done && psel && !penable && since_tx_release inside {2'd1, 2'd2});
+  cp_access_after_rx_west_reset :
+  cover property (@(posedge tx_clk) por_done && psel && !penable && since_rx_w_release inside {2'd1, 2'd2});
+  cp_access_after_rx_east_reset :
+  cover property (@(posedge tx_clk) por_done && psel && !penable && since_rx_e_release inside {2'd1, 2'd2});
+
+  // host and elastic stores
+  cp_commit :
+  cover property (@(posedge tx_clk) por_done && u_dut.commit);
+  cp_slip_hopp :
+  cover property (@(posedge tx_clk) tx_up_cycles == '1 && (|u_dut.hopp_slip[0] || |u_dut.hopp_slip[1]));
+  cp_slip_desync :
+  cover property (@(posedge tx_clk) tx_up_cycles == '1 && u_dut.desync_slip);
+  cp_slip_mapper :
+  cover property (@(posedge tx_clk) tx_up_cycles == '1 && u_dut.mapper_slip);
 `endif
 
 endmodule

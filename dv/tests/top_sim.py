@@ -74,7 +74,8 @@ def run(testcase, n=1, seed=1, frames=400, plusargs=(), module="top_cases"):
         testcase=testcase,
         seed=seed,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}",
-                  f"+max_cycles={frames * 2430 * n}"] + list(plusargs),
+                  f"+max_cycles={frames * 2430 * n}"] + list(plusargs)
+        + cpd_sim.coverage_plusargs(build_dir, f"coverage_{module}_{testcase}_{seed}"),
         build_dir=build_dir,
         test_dir=HERE,
         extra_env={"CPD_N": str(n)},

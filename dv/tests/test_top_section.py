@@ -1,0 +1,20 @@
+import pytest
+
+import top_sim
+
+SMALL = [
+    ("k_and_s1", 150),
+    ("j0_trace", 230),
+    ("ho_path_defects", 320),
+    ("lo_path_defects", 420),
+    ("dcc_receive", 70),
+    ("b2_msp", 140),
+    ("alarm_tree", 90),
+    ("second_counters", 8200),
+    ("r11_resets", 140),
+]
+
+
+@pytest.mark.parametrize("case, frames", SMALL)
+def test_section_small(case, frames):
+    top_sim.run(case, n=1, seed=13, frames=frames, module="top_cases_section")

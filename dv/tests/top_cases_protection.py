@@ -1,0 +1,883 @@
+import os
+import sys
+from pathlib import Path
+
+import numpy as np
+import cocotb
+
+DV = Path(__file__).resolve().parents[1]
+sys.path.insert(0, str(DV))
+sys.path.insert(0, str(DV / "tb"))
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+import regs  # noqa: E402
+from harness import unwrap16, window_ptp  # noqa: E402
+from model import BitShifter, StmBuilder, StmParser, match_stream, tpos_triple  # noqa: E402
+from model.sdh import SS_TU12, Geometry, pointer_word  # noqa: E402
+from top_cases import active_e1s, add_address, bring_up, e1_sources, tx_frame_start  # noqa: E402
+
+N = int(os.environ.get("CPD_N", "1"))
+GEO = Geometry(N)
+FC = GEO.frame_bytes
+UI = 16
+SNCP_FORCE_B = 2
+SNCP_FORCE_A = 3
+MSP_FORCE_PROTECTION = 2
+MSP_FORCE_WORKING = 3
+GLOBAL_MSP_EAST = 1 << 0
+LO_TU_LOP = 1 << 6
+SNCP_ON_B = 1 << 8
+DATA_FRAME_BITS = (0, 256, 512, 768)
+
+
+# line setup
+
+async def two_lines(dut, seed, rx_w_ppm=7.0, rx_e_ppm=-7.0, east_au4=519, tu_west=None, tu_east=None,
+                    east_phase=0, rx_e_phase_fs=0, **clocks):
+    """Both lines carry the same E1s, with their own AU-4 and TU-12 pointers."""
+    h, apb, host = await bring_up(dut, rx_w_ppm=rx_w_ppm, rx_e_ppm=rx_e_ppm, rx_e_phase_fs=rx_e_phase_fs, **clocks)
+    active = active_e1s()
+    west = e1_sources(seed, active)
+    east = e1_sources(seed, active)
+    tu_west = tu_west or {e: (13 * e) % 140 for e in active}
+    tu_east = tu_east or tu_west
+    builder_w = StmBuilder(N, west, tu_pointers=tu_west, j0_text="CPD WEST")
+    builder_e = StmBuilder(N, east, pointers=[east_au4] * N, tu_pointers=tu_east, j0_text="CPD EAST",
+                           phase=east_phase)
+    h.play_line("w", builder_w, BitShifter(3))
+    h.play_line("e", builder_e, BitShifter(6))
+    return h, apb, host, active, west, builder_w, builder_e
+
+
+async def msp_on_copy_a(apb, host, revertive=False, through=False, copy_b=regs.XC_UNEQ):
+    """Copy A follows the MSP selector; copy B is taken away so that SNCP cannot hide an MSP fault."""
+    await apb.write(regs.MSP, 1 | (int(revertive) << 2))
+    for slot in range(N):
+        await host.set_xc("a", slot, regs.XC_MSP, slot)
+        await host.set_xc("b", slot, copy_b, slot)
+        if through:
+            await host.set_xc("tx", slot, regs.XC_MSP, slot)
+    await host.commit()
+
+
+async def wait_until(h, condition, limit, what):
+    start = h.cycle()
+    while not await condition():
+        assert h.cycle() - start < limit, f"{what} not seen within {limit / FC:.1f} frames"
+    return h.cycle()
+
+
+async def frame_phase(h, origin, phase):
+    """Wait for the given fraction of the next transmit frame."""
+    target = origin + ((h.cycle() - origin) // FC + 1) * FC + int(phase * FC)
+    await h.cycles(target - h.cycle())
+
+
+# model-side disturbances
+
+class NoisyLine:
+    """A line builder that turns into random bytes from a chosen frame on."""
+
+    def __init__(self, builder, seed):
+        self.builder = builder
+        self.rng = np.random.default_rng(seed)
+        self.noise = False
+
+    def __getattr__(self, name):
+        return getattr(self.builder, name)
+
+    def next_frame(self):
+        if not self.noise:
+            return self.builder.next_frame()
+        self.builder.number += 1
+        return self.rng.integers(0, 256, FC, dtype=np.uint8)
+
+
+def lose_pointer(placer):
+    """Replace V1/V2 of a TU-12 by an invalid pointer until restored, counting the bad words sent.
+
+    Every pointer bit is inverted, so neither the I nor the D majority reads as a lone adjustment and the
+    value is out of range.
+    """
+    original = placer.frame
+    placer.bad_words = 0
+    placer.stop_bit = None
+    placer.broken = True
+
+    def frame(phase):
+        out = original(phase)
+        if placer.broken and not placer.ais:
+            if phase in (0, 1):
+                out[0] = pointer_word(placer.pointer, ss=SS_TU12, invert=0x3FF)[phase]
+            if phase == 1:
+                placer.bad_words += 1
+                if placer.bad_words == 8:
+                    placer.stop_bit = placer.vc12.e1.cursor
+        return out
+
+    placer.frame = frame
+
+
+def restore_pointer(placer):
+    """Valid pointers again, starting with NDF; returns the first source bit mapped after it."""
+    placer.broken = False
+    placer.script("ndf", placer.pointer)
+    return placer.vc12.e1.cursor
+
+
+def flip_after_bip(source, plan, index):
+    """Flip bits of a fixed stuff byte after the parity of the container was taken, once per planned number."""
+    original = source.next
+
+    def make():
+        number = source.number
+        out = original()
+        if number in plan:
+            out = out.copy()
+            out[index] ^= plan.pop(number)
+        return out
+
+    source.next = make
+
+
+# egress and line analysis
+
+def data_segments(data, source, limit=1 << 20):
+    """Cut egress bytes into runs found in order in the source.
+
+    Returns the runs as (first byte, end byte, source bit, bits) and the indexes of bytes that are neither
+    all-ones nor part of a run.
+    """
+    data = np.asarray(data, np.uint8)
+    runs = []
+    stray = []
+    pos = 0
+    while pos < data.size:
+        while pos < data.size and data[pos] == 0xFF:
+            pos += 1
+        if pos >= data.size:
+            break
+        bits = np.unpackbits(data[pos:])
+        result = match_stream(bits, source, limit)
+        if result is None:
+            stray += [i for i in range(pos, data.size) if data[i] != 0xFF]
+            break
+        begin, at, matched, error = result
+        first = pos + begin // 8
+        if at < 0:
+            stray.append(first)
+            pos = first + 1
+            continue
+        if error is not None and bits[error:error + 8 - error % 8].all() and error % 8:
+            cut = pos + error // 8 + 1
+        elif error is not None:
+            cut = pos + error // 8
+        else:
+            cut = data.size
+        runs.append((first, max(cut, first + 1), at, matched))
+        pos = max(cut, first + 1)
+    return runs, stray
+
+
+def resumed_after(cycles, runs, instant):
+    """Cycle of the first egress byte of the first run that starts after the instant, or None."""
+    later = [r for r in runs if cycles[r[0]] > instant]
+    return cycles[later[0][0]] if later else None
+
+
+def resume_delay(cycles, runs, instant, horizon=20):
+    """Frames from the instant to the first run that starts after it, 0 when the data ran on through it."""
+    back = resumed_after(cycles, runs, instant)
+    if back is not None and back - instant <= horizon * FC:
+        return (back - instant) / FC
+    assert any(cycles[r[1] - 1] > instant for r in runs), "no data after the instant"
+    return 0.0
+
+
+def frame_starts(h, parser):
+    base = h.tx_frames[0]["base"] + parser.alignment
+    return base + FC * np.arange(len(parser.records))
+
+
+def container_frames(h, parser, pos):
+    """Start cycle of the transmit frame in which each VC-12 of a position was completed."""
+    starts = frame_starts(h, parser)
+    return [starts[f] if f < len(starts) else None for f in parser.tu[pos].frames]
+
+
+def neighbours_of(e, sources):
+    return [n for n in sources if n != e and abs(n - e) <= 3]
+
+
+def stray_owner(data, stray, sources, e):
+    """Name a neighbour E1 whose bits show up among the stray bytes, if any."""
+    if len(stray) < 8:
+        return None
+    probe = np.unpackbits(np.asarray(data, np.uint8)[stray[:8]])
+    for other in neighbours_of(e, sources):
+        result = match_stream(probe, sources[other], 1 << 20)
+        if result is not None and result[1] >= 0 and result[3] is None:
+            return other
+    return None
+
+
+def fit_residual(cycles, stamps, fit_from, fit_to):
+    """Egress phase against a straight line fitted over a quiet span, in sixteenths of a UI."""
+    times = unwrap16(stamps).astype(float)
+    index = np.arange(times.size)
+    span = (cycles >= fit_from) & (cycles < fit_to)
+    slope, offset = np.polyfit(index[span], times[span], 1)
+    return times - (offset + slope * index)
+
+
+def rei_lag(sent, expected, span=range(0, 8)):
+    """Lag (in containers or frames) that lines the expected errors up with the REI sent."""
+    best = None
+    for lag in span:
+        hits = sum(1 for i, v in expected.items() if v and sent.get(i + lag) == v)
+        if best is None or hits > best[1]:
+            best = (lag, hits)
+    return best[0]
+
+
+def v5_rei_check(tu, before, after, cut):
+    """V5 REI of one add position against the BIP-2 errors of the copy selected before and after a switch.
+
+    Away from the switch every REI must match the model's errored blocks after one lag per side. In the five
+    multiframes around it an REI must still be an errored block of one side, so a false REI shows up.
+    Returns the mismatches and the number of REI sent.
+    """
+    rei = {i: v["rei"] for i, v in enumerate(tu.v5)}
+    bad = []
+    explain = []
+    for model, lo, hi in ((before, 1, cut - 2), (after, cut + 3, len(tu.v5))):
+        expected = {i: int(bool(b)) for i, b in enumerate(model.bip_errors) if b is not None}
+        window = {i: v for i, v in rei.items() if lo <= i < hi}
+        lag = rei_lag(window, expected, range(-40, 40))
+        bad += [(i, window[i], expected.get(i - lag, 0)) for i in window if window[i] != expected.get(i - lag, 0)]
+        explain.append((expected, lag))
+    for i in range(cut - 2, cut + 3):
+        if rei.get(i, 0) and not any(expected.get(i - lag) for expected, lag in explain):
+            bad.append((i, 1, "neither copy"))
+    return bad, sum(rei.values())
+
+
+# test cases
+
+@cocotb.test()
+async def msp_mid_multiframe(dut):
+    """Forced MSP switches in the middle of a TU-12 multiframe between lines with other AU-4 and TU-12 pointers."""
+    active = active_e1s()
+    tu_east = {e: (13 * e + 7) % 140 for e in active}
+    h, apb, host, active, west, builder_w, builder_e = await two_lines(dut, 201, tu_east=tu_east, east_phase=2,
+                                                                       rx_e_phase_fs=5000000 // N)
+    await msp_on_copy_a(apb, host, through=True)
+    h.start_capture()
+    await h.run_frames(60)
+    switches = []
+    for command, phase, east in ((MSP_FORCE_PROTECTION, 2, True), (MSP_FORCE_WORKING, 1, False)):
+        while builder_w.number % 4 != phase:
+            await h.run_frames(1)
+        await h.cycles(FC // 3)
+        await apb.write(regs.MSP, 1 | (command << 4))
+        await host.commit()
+
+        async def moved():
+            return bool((await apb.read(regs.GLOBAL_STS)) & GLOBAL_MSP_EAST) == east
+
+        switches.append(await wait_until(h, moved, 3 * FC, "MSP switch"))
+        await h.run_frames(36)
+    h.stop()
+    dut._log.info(f"MSP switches at cycles {switches}, west multiframe phase 2 and 1, east H4 phase offset 2")
+
+    tx = h.parse_tx("w", positions=active[:8])
+    starts = frame_starts(h, tx)
+    values = []
+    ndf_frames = []
+    trail = [(int(starts[i]), r["pointers"][0]["event"], r["pointers"][0]["value"], r["pointers"][0]["h1"])
+             for i, r in enumerate(tx.records)]
+    for index, rec in enumerate(tx.records[4:], start=4):
+        ptr = rec["pointers"][0]
+        assert ptr["state"] == "NORM", f"tx_w frame {index}: slot 0 pointer {ptr}"
+        assert ptr["event"] in (None, "ndf", "inc", "dec"), f"tx_w frame {index}: pointer event {ptr['event']}"
+        if ptr["event"] == "ndf":
+            ndf_frames.append(starts[index])
+        values.append(ptr["value"])
+    for instant in switches:
+        near = [c for c in ndf_frames if 0 < c - instant <= 2 * FC]
+        seen = [t for t in trail if -FC < t[0] - instant <= 4 * FC]
+        assert near, f"no NDF on tx_w H1/H2 within 2 frames of the switch at cycle {instant}: {seen}"
+    assert len(ndf_frames) == len(switches), f"NDF at cycles {ndf_frames}, switches at {switches}"
+    dut._log.info(f"tx_w slot 0 through pointer values seen {sorted(set(values))}, NDF at cycles {ndf_frames}")
+
+    worst = 0.0
+    breaks = []
+    for e in active:
+        cycles, data, _ = h.egress_bytes(e)
+        runs, stray = data_segments(data, west[e])
+        owner = stray_owner(data, stray, west, e)
+        assert owner is None, f"egress E1 {e}: bits of E1 {owner}"
+        assert len(stray) <= 2 * len(switches), f"egress E1 {e}: {len(stray)} bytes found nowhere in its source"
+        assert len(runs) - 1 <= len(switches), f"egress E1 {e}: {len(runs)} runs for {len(switches)} switches"
+        for first, second in zip(runs, runs[1:]):
+            assert second[2] > first[2], f"egress E1 {e}: run at byte {second[0]} goes back before the previous run"
+        breaks.append(len(runs) - 1)
+        for instant in switches:
+            worst = max(worst, resume_delay(cycles, runs, instant))
+        assert runs[-1][3] >= 30 * 256, f"egress E1 {e}: last run holds {runs[-1][3]} bits"
+    dut._log.info(f"egress: {sum(1 for b in breaks if b)} of {len(active)} E1s show a discontinuity, at most "
+                  f"{max(breaks)} for {len(switches)} switches, resumed at most {worst:.2f} frames after a switch")
+    assert worst <= 8.0, f"E1s resumed {worst:.2f} frames after a switch"
+
+    for e in active[:8]:
+        bits = tx.e1_bits(e)
+        runs, stray = data_segments(np.packbits(bits), west[e])
+        assert len(runs) - 1 <= len(switches) and len(stray) <= 2 * len(switches), (
+            f"through E1 {e} on tx_w: runs {[(r[0], r[2], r[3]) for r in runs]}, {len(stray)} stray bytes")
+        bip = [b for b in tx.tu[e].bip_errors[1:] if b]
+        assert len(bip) <= len(switches), f"through TU-12 {e} on tx_w: BIP-2 errors {bip}"
+
+
+@cocotb.test()
+async def msp_on_lof(dut):
+    """West turns to noise: AU-LOP first, LOF after 24 frames of OOF, MSP moves and the E1s resume."""
+    h, apb, host, active, west, builder_w, builder_e = await two_lines(dut, 211)
+    noisy = NoisyLine(builder_w, 5)
+    h.play_line("w", noisy, BitShifter(3))
+    await apb.write(regs.RXSOH_B2, 0)
+    await msp_on_copy_a(apb, host)
+    h.start_capture(keep_lines=False)
+    await h.run_frames(60)
+    noisy.noise = True
+    start = h.cycle()
+    lop = lof = moved = None
+    while moved is None:
+        if lop is None and (await apb.read(regs.ho_sts(0, 0))) & (regs.HO_AU_LOP | regs.HO_AU_AIS):
+            lop = h.cycle()
+        if lof is None and (await apb.read(regs.line_sts(0))) & regs.LINE_LOF:
+            lof = h.cycle()
+        if (await apb.read(regs.GLOBAL_STS)) & GLOBAL_MSP_EAST:
+            moved = h.cycle()
+        assert h.cycle() - start < 40 * FC, "MSP did not move within 40 frames of the noise"
+    await h.run_frames(24)
+    h.stop()
+    status = await apb.read(regs.line_sts(0))
+    dut._log.info(f"noise from cycle {start}: AU path down after {(lop - start) / FC:.2f} frames, LOF after "
+                  f"{(lof - start) / FC:.2f} frames, MSP moved {(moved - lof) / FC:.2f} frames after LOF "
+                  f"(west status now 0x{status:x})")
+    assert lop is not None and lof is not None, "no AU-LOP or no LOF before the switch"
+    assert moved - lof <= FC + 64, f"MSP moved {(moved - lof) / FC:.2f} frames after LOF"
+    worst = 0.0
+    garbage = 0
+    for e in active:
+        cycles, data, _ = h.egress_bytes(e)
+        runs, stray = data_segments(data, west[e])
+        late = [i for i in stray if cycles[i] > moved]
+        assert not late, f"egress E1 {e}: {len(late)} bytes after the switch found nowhere in its source"
+        garbage = max(garbage, len(stray))
+        back = resumed_after(cycles, runs, moved)
+        assert back is not None, f"egress E1 {e}: no data after the switch"
+        after = [r for r in runs if cycles[r[0]] >= back]
+        for first, second in zip(after, after[1:]):
+            assert second[2] > first[2], f"egress E1 {e}: run at byte {second[0]} goes back"
+        assert len(after) == 1, f"egress E1 {e}: {len(after)} runs after the switch"
+        worst = max(worst, (back - moved) / FC)
+    dut._log.info(f"E1s resumed at most {worst:.2f} frames after the switch; up to {garbage} noise bytes per E1 "
+                  f"left before the AU path was declared down")
+    assert worst <= 8.0, f"E1s resumed {worst:.2f} frames after the switch"
+
+
+async def b3_rei_case(dut, h, apb, host, builder_w, builder_e):
+    """Plan B3 errors on both lines around one forced MSP switch; returns the switch cycle and the plans."""
+    base_w = builder_w.vc4s[0].number + 4
+    base_e = builder_e.vc4s[0].number + 4
+    plan_w = {base_w: 0x01, base_w + 3: 0x03, base_w + 6: 0x07}
+    plan_e = {base_e + 1: 0x0F, base_e + 4: 0x1F}
+    flip_after_bip(builder_w.vc4s[0], plan_w, 1)
+    flip_after_bip(builder_e.vc4s[0], plan_e, 1)
+    await h.run_frames(14)
+    await apb.write(regs.MSP, 1 | (MSP_FORCE_PROTECTION << 4))
+    await host.commit()
+
+    async def moved():
+        return bool((await apb.read(regs.GLOBAL_STS)) & GLOBAL_MSP_EAST)
+
+    switch = await wait_until(h, moved, 3 * FC, "MSP switch")
+    later_w = builder_w.vc4s[0].number + 8
+    later_e = builder_e.vc4s[0].number + 8
+    plan_w[later_w + 2] = 0x03
+    plan_e.update({later_e: 0x3F, later_e + 4: 0x7F})
+    await h.run_frames(40)
+    return switch
+
+
+@cocotb.test()
+async def rei_across_msp(dut):
+    """G1 and V5 REI frame for frame with the model across a forced MSP switch, errors on both lines."""
+    h, apb, host, active, west, builder_w, builder_e = await two_lines(dut, 221)
+    await msp_on_copy_a(apb, host)
+    probes = active[2:8]
+    plans = {}
+    offsets = {"w": (4, 6, 8, 9, 19, 22), "e": (4, 6, 8, 18, 20, 23)}
+    for line, builder in (("w", builder_w), ("e", builder_e)):
+        for i, e in enumerate(probes):
+            vc12 = builder.vc12s[e]
+            plans[line, e] = {vc12.number + k + i % 2: 0x80 for k in offsets[line]}
+            flip_after_bip(vc12, plans[line, e], 1)
+    h.start_capture(keep_egress=False)
+    await h.run_frames(40)
+    switch = await b3_rei_case(dut, h, apb, host, builder_w, builder_e)
+    h.stop()
+
+    models = {}
+    for line in ("w", "e"):
+        models[line] = StmParser(N, positions=probes)
+        for frame in h.sent[line]:
+            models[line].frame(frame)
+    tx = h.parse_tx("w", positions=probes)
+    starts = frame_starts(h, tx)
+    sent = {}
+    for g1, frame in zip(tx.g1[0], tx.vc4_frames[0]):
+        sent[frame] = g1 >> 4
+    switch_frame = int(np.searchsorted(starts, switch))
+    report = []
+    lags = {}
+    models_g1 = {}
+    for line, lo, hi in (("w", 0, switch_frame - 2), ("e", switch_frame + 2, len(starts))):
+        model = models[line]
+        expected = {}
+        for count, frame in zip(model.b3_errors[0], model.vc4_frames[0]):
+            expected[frame] = count or 0
+        lag = rei_lag({f: v for f, v in sent.items() if lo <= f < hi}, expected, range(-40, 40))
+        lags[line] = lag
+        models_g1[line] = expected
+        bad = []
+        for frame in range(lo, hi):
+            if frame not in sent:
+                continue
+            want = expected.get(frame - lag, 0)
+            if sent[frame] != want:
+                bad.append((frame, sent[frame], want))
+        errored = [(f + lag, v) for f, v in expected.items() if v and lo <= f + lag < hi]
+        report.append(f"{line}: lag {lag}, errored frames {errored}")
+        assert not bad, f"G1 REI on tx_w from line {line} (tx frame, sent, model): {bad}"
+    around = [(f, sent.get(f, 0)) for f in range(switch_frame - 2, switch_frame + 2)]
+    unexplained = [(f, v) for f, v in around
+                   if v and v not in (models_g1["w"].get(f - lags["w"]), models_g1["e"].get(f - lags["e"]))]
+    assert not unexplained, f"G1 REI around the switch not in either line's errors: {unexplained}"
+    dut._log.info(f"G1 REI around the switch (tx frame, REI): {around}")
+    dut._log.info("G1 REI frame for frame with the model: " + "; ".join(report))
+
+    total = 0
+    for e in probes:
+        cut = int(np.searchsorted(tx.tu[e].frames, switch_frame))
+        bad, sent_count = v5_rei_check(tx.tu[e], models["w"].tu[e], models["e"].tu[e], cut)
+        assert not bad, f"V5 REI of E1 {e} (container, sent, model): {bad}"
+        total += sent_count
+    dut._log.info(f"V5 REI of {len(probes)} E1s matches the model on both sides of the switch, {total} REI sent")
+
+
+@cocotb.test()
+async def rei_across_sncp(dut):
+    """V5 REI frame for frame with the model across forced SNCP switches, errors on both copies."""
+    active = active_e1s()
+    tu_east = {e: (13 * e + 5) % 140 for e in active}
+    h, apb, host, active, west, builder_w, builder_e = await two_lines(dut, 231, tu_east=tu_east)
+    probes = active[10:16]
+    plans = {}
+    offsets = {"w": (4, 6, 9, 11, 20, 24), "e": (5, 7, 10, 19, 21, 25, 27)}
+    for line, builder in (("w", builder_w), ("e", builder_e)):
+        for i, e in enumerate(probes):
+            vc12 = builder.vc12s[e]
+            plans[line, e] = {vc12.number + k + i % 2: 0xC0 if k % 2 else 0x80 for k in offsets[line]}
+            flip_after_bip(vc12, plans[line, e], 1)
+    h.start_capture(keep_egress=False)
+    await h.run_frames(60)
+    for e in probes:
+        assert await host.table_write(regs.TBL_SNCP_CMD, e, SNCP_FORCE_B), f"forced switch of E1 {e} refused"
+    switched = {}
+    while len(switched) < len(probes):
+        for e in probes:
+            if e not in switched and (await host.table_read(regs.TBL_SNCP_CMD, e)) & SNCP_ON_B:
+                switched[e] = h.cycle()
+        assert h.cycle() - min(switched.values(), default=h.cycle()) < 2 * FC
+    await h.run_frames(60)
+    h.stop()
+
+    models = {}
+    for line in ("w", "e"):
+        models[line] = StmParser(N, positions=probes)
+        for frame in h.sent[line]:
+            models[line].frame(frame)
+    tx = h.parse_tx("w", positions=probes)
+    starts = frame_starts(h, tx)
+    total = 0
+    for e in probes:
+        switch_frame = int(np.searchsorted(starts, switched[e]))
+        cut = int(np.searchsorted(tx.tu[e].frames, switch_frame))
+        bad, sent_count = v5_rei_check(tx.tu[e], models["w"].tu[e], models["e"].tu[e], cut)
+        assert not bad, f"V5 REI of E1 {e} (container, sent, model): {bad}"
+        total += sent_count
+    dut._log.info(f"V5 REI of {len(probes)} E1s matches the model before and after the SNCP switch, "
+                  f"{total} REI sent in all")
+
+
+@cocotb.test()
+async def stale_after_double_lop(dut):
+    """Both copies lose their TU-12 pointers, B recovers first: no pre-defect bit leaves afterwards."""
+    active = active_e1s()
+    tu_east = {e: (13 * e + 9) % 140 for e in active}
+    h, apb, host, active, west, builder_w, builder_e = await two_lines(dut, 241, tu_east=tu_east)
+    probes = active[20:26]
+    h.start_capture(keep_lines=False)
+    await h.run_frames(50)
+    while builder_w.number % 4:
+        await h.run_frames(1)
+    for e in probes:
+        lose_pointer(builder_w.tu12s[e])
+        lose_pointer(builder_e.tu12s[e])
+
+    async def both_lost():
+        a = await host.table_read(regs.TBL_LO_STS_A, 2 * probes[0])
+        b = await host.table_read(regs.TBL_LO_STS_B, 2 * probes[0])
+        return a & LO_TU_LOP and b & LO_TU_LOP
+
+    lost = await wait_until(h, both_lost, 48 * FC, "TU-LOP on both copies")
+    await h.run_frames(12)
+    fresh = {e: restore_pointer(builder_e.tu12s[e]) for e in probes}
+    recovered = h.cycle()
+    await h.run_frames(16)
+    for e in probes:
+        restore_pointer(builder_w.tu12s[e])
+    await h.run_frames(24)
+    h.stop()
+    stop = {e: max(builder_w.tu12s[e].stop_bit, builder_e.tu12s[e].stop_bit) for e in probes}
+    dut._log.info(f"TU-LOP on both copies seen at cycle {lost}, copy B valid again at {recovered}")
+    for e in probes:
+        cycles, data, _ = h.egress_bytes(e)
+        runs, stray = data_segments(data, west[e])
+        assert not stray, f"egress E1 {e}: bytes {stray[:8]} are neither all-ones nor in order"
+        assert len(runs) == 2, f"egress E1 {e}: runs {[(r[0], r[2], r[3]) for r in runs]}"
+        before, after = runs
+        assert before[2] + before[3] <= stop[e] + 8, f"egress E1 {e}: first run ends at bit {before[2] + before[3]}"
+        assert after[2] >= stop[e], (
+            f"egress E1 {e}: resumed at source bit {after[2]}, written before the defect (last written {stop[e]})")
+        dark = data[before[1]:after[0]]
+        assert np.all(dark[1:] == 0xFF), f"egress E1 {e}: gap carries {sorted(set(dark.tolist()))}"
+        dut._log.info(f"egress E1 {e}: data up to source bit {before[2] + before[3]}, all-ones, resumed at bit "
+                      f"{after[2]} (copy B refilled from bit {fresh[e]}) {(cycles[after[0]] - recovered) / FC:.2f} "
+                      f"frames after copy B recovered")
+
+
+@cocotb.test()
+async def sncp_handover_phase(dut):
+    """Forced SNCP hand-overs between copies with different TU-12 pointers: phase step and drift."""
+    active = active_e1s()
+    probes = active[30:38]
+    tu_west = {e: (13 * e) % 140 for e in active}
+    tu_east = dict(tu_west)
+    for i, e in enumerate(probes):
+        tu_east[e] = (tu_west[e] + 3 + i) % 140
+    h, apb, host, active, west, builder_w, builder_e = await two_lines(dut, 251, rx_w_ppm=0.0, rx_e_ppm=0.0,
+                                                                       tu_west=tu_west, tu_east=tu_east,
+                                                                       rx_e_phase_fs=3000000 // N)
+    h.start_capture(keep_lines=False)
+    await h.run_frames(80)
+    switches = []
+    for command in (SNCP_FORCE_B, SNCP_FORCE_A):
+        await h.cycles(int((0.37 + 0.21 * len(switches)) * FC))
+        for e in probes:
+            assert await host.table_write(regs.TBL_SNCP_CMD, e, command), f"command {command} of E1 {e} refused"
+        switches.append(h.cycle())
+        await h.run_frames(44)
+    h.stop()
+
+    steps = []
+    worst_ptp = 0.0
+    worst_resume = 0.0
+    for e in probes:
+        cycles, data, stamps = h.egress_bytes(e)
+        runs, stray = data_segments(data, west[e])
+        assert not stray, f"egress E1 {e}: {len(stray)} bytes neither all-ones nor in order"
+        assert len(runs) - 1 <= len(switches), f"egress E1 {e}: {len(runs)} runs for {len(switches)} switches"
+        begin = runs[0][0]
+        cycles, stamps = cycles[begin:], stamps[begin:]
+        for instant in switches:
+            worst_resume = max(worst_resume, resume_delay(h.egress_bytes(e)[0], runs, instant))
+            residual = fit_residual(cycles, stamps, instant - 32 * FC, instant - FC // 2)
+            before = residual[(cycles >= instant - 8 * FC) & (cycles < instant)]
+            after = residual[(cycles >= instant) & (cycles < instant + 32 * FC)]
+            step = float(np.abs(np.diff(residual[(cycles >= instant - FC) & (cycles < instant + 4 * FC)])).max())
+            shift = (after[-200:].mean() - before.mean()) / UI
+            drift = float(after.max() - after.min()) / UI
+            ptp = window_ptp(cycles[(cycles >= instant - 16 * FC) & (cycles < instant + 32 * FC)],
+                             residual[(cycles >= instant - 16 * FC) & (cycles < instant + 32 * FC)], 32 * FC) / UI
+            steps.append((e, step / UI, shift, drift, ptp))
+            worst_ptp = max(worst_ptp, ptp)
+    for e, step, shift, drift, ptp in steps:
+        dut._log.info(f"E1 {e} (A {tu_west[e]}, B {tu_east[e]}): largest step {step:.3f} UI, phase moved "
+                      f"{shift:+.3f} UI, {drift:.3f} UI p-p over the 32 frames after, {ptp:.3f} UI p-p over any 32 "
+                      f"frames around the switch")
+    dut._log.info(f"hand-over: largest step {max(s[1] for s in steps):.3f} UI, largest phase move "
+                  f"{max(abs(s[2]) for s in steps):.3f} UI, worst 32-frame p-p {worst_ptp:.3f} UI, "
+                  f"resumed at most {worst_resume:.2f} frames after a switch")
+    assert worst_resume <= 8.0, f"E1 resumed {worst_resume:.2f} frames after a switch"
+    assert worst_ptp <= 0.25, f"output phase {worst_ptp:.3f} UI p-p over 32 frames across a hand-over"
+
+
+def classify_containers(tu, old, new):
+    """Label each VC-12 of one position: old or new E1, old E1 then all-ones, all-ones, unequipped or mixed."""
+    labels = []
+    for v5, bits in zip(tu.v5, tu.bits):
+        if v5["label"] == 0:
+            labels.append(("uneq", None))
+            continue
+        if bits.all():
+            labels.append(("ones", None))
+            continue
+        kind, cut = "mixed", None
+        for name, source in (("old", old), ("new", new)):
+            if source is None:
+                continue
+            result = match_stream(bits, source, 1 << 20)
+            if result is None or result[1] < 0 or result[0] > 8:
+                continue
+            error = result[3]
+            if error is None:
+                kind = name
+                break
+            ends = [b for b in DATA_FRAME_BITS[1:] if b <= error and bits[b:].all()]
+            if ends:
+                kind, cut = name + "+ones", ends[0]
+                break
+        labels.append((kind, cut))
+    return labels
+
+
+@cocotb.test()
+async def table_commit_mapping(dut):
+    """VC-12 cross-connect commits in mid-frame: every multiframe from the old or the new mapping only."""
+    h, apb, host = await bring_up(dut)
+    active = active_e1s()
+    sources = e1_sources(261, active)
+    h.play_ingress(sources)
+    h.start_capture(keep_egress=False)
+    await h.run_frames(30)
+    a, b, c, d = active[4], active[17], active[40], active[52]
+    table = regs.TBL_VC12_XC
+    origin = tx_frame_start(h)
+    assert await host.table_write(table, 4 * a, add_address(a, False))
+    assert await host.table_write(table, 4 * b, add_address(a))
+    assert await host.table_write(table, 4 * a, add_address(b))
+    assert await host.table_write(table, 4 * d, add_address(d, False))
+    await frame_phase(h, origin, (GEO.cols + 3) / FC)
+    await apb.write(regs.COMMIT, 1)
+    first = h.cycle()
+    await h.run_frames(24)
+    assert await host.table_write(table, 4 * c, add_address(d))
+    await frame_phase(h, origin, 0.61)
+    await apb.write(regs.COMMIT, 1)
+    second = h.cycle()
+    await h.run_frames(24)
+    h.stop()
+    dut._log.info(f"commits at cycles {first} (transmit row 1) and {second} (0.61 of a frame)")
+
+    tx = h.parse_tx("w", positions=[a, b, c, d])
+    expected = {a: (a, b, first, first), b: (b, a, first, first), d: (d, c, first, second),
+                c: (c, None, second, None)}
+    for pos, (old, new, old_end, new_start) in expected.items():
+        tu = tx.tu[pos]
+        labels = classify_containers(tu, sources[old], sources[new] if new is not None else None)
+        ends = container_frames(h, tx, pos)
+        text = " ".join(k for k, _ in labels)
+        dut._log.info(f"position {pos} per multiframe: {text}")
+        assert "mixed" not in text, f"position {pos}: a multiframe from neither mapping alone: {text}"
+        kinds = [k for k, _ in labels]
+        last_old = max((i for i, k in enumerate(kinds) if k.startswith("old")), default=-1)
+        first_new = min((i for i, k in enumerate(kinds) if k == "new"), default=len(kinds))
+        assert last_old < first_new, f"position {pos}: old E1 after the new one ({text})"
+        for i, (kind, cut) in enumerate(labels):
+            if kind.startswith("old") and ends[i] is not None:
+                assert ends[i] - 3 * FC <= old_end + FC, f"position {pos}: old E1 in a multiframe after the flip"
+            if kind == "new" and ends[i] is not None:
+                assert ends[i] - 3 * FC >= new_start - FC, f"position {pos}: new E1 before its commit"
+        if new is not None:
+            assert first_new < len(kinds), f"position {pos}: E1 {new} never arrived ({text})"
+            assert ends[first_new] - new_start <= 10 * FC, f"position {pos}: E1 {new} arrived late"
+            tail = np.concatenate(tu.bits[first_new:])
+            result = match_stream(tail, sources[new], 1 << 20)
+            assert result is not None and result[1] >= 0 and result[3] is None, f"position {pos}: new E1 not in order"
+            assert any(ev[0] == "ndf" for ev in tu.events), f"position {pos}: no NDF in the TU-12 pointer"
+        else:
+            assert kinds[-1] == "uneq", f"position {pos}: not unequipped after the commit ({text})"
+        bips = [x for x in tu.bip_errors[1:] if x]
+        assert not bips, f"position {pos}: V5 BIP-2 errors {bips}"
+
+
+@cocotb.test()
+async def writes_during_commit(dut):
+    """Writes made between a commit and its bank flip wait for their own commit."""
+    h, apb, host = await bring_up(dut)
+    active = active_e1s()
+    sources = e1_sources(271, active)
+    h.play_ingress(sources)
+    h.start_capture(keep_egress=False)
+    await h.run_frames(30)
+    table = regs.TBL_VC12_XC
+    early, held = active[5], active[7]
+    origin = tx_frame_start(h)
+    assert await host.table_write(table, 4 * early, add_address(early, False))
+    await frame_phase(h, origin, 0.5)
+    await apb.write(regs.COMMIT, 1)
+    first = h.cycle()
+    accepted = await host.table_write(table, 4 * held, add_address(held, False))
+    landed = h.cycle()
+    pending = await apb.read(regs.COMMIT)
+    assert accepted, f"write to E1 {held} refused"
+    owner = await host.table_read(table, 4 * held + 3)
+    assert owner == 0, f"shadow inverse entry of position {held} reads 0x{owner:08x} after the held write"
+    await h.run_frames(20)
+    await frame_phase(h, origin, 0.3)
+    await host.commit()
+    second = h.cycle()
+    await h.run_frames(20)
+    h.stop()
+    dut._log.info(f"commit at {first}, held write done {landed - first} cycles later (COMMIT 0x{pending:x}), "
+                  f"second commit at {second}")
+
+    tx = h.parse_tx("w", positions=[early, held])
+    for pos, when in ((early, first), (held, second)):
+        tu = tx.tu[pos]
+        ends = container_frames(h, tx, pos)
+        labels = [v["label"] for v in tu.v5]
+        gone = next((i for i, label in enumerate(labels) if label == 0), None)
+        assert gone is not None, f"position {pos} never became unequipped ({labels})"
+        assert all(label == 0 for label in labels[gone:]), f"position {pos}: labels {labels}"
+        assert ends[gone] > when, f"position {pos} unequipped {(when - ends[gone]) / FC:.2f} frames before its commit"
+        assert ends[gone] - when <= 10 * FC, f"position {pos} unequipped {(ends[gone] - when) / FC:.2f} frames late"
+        kept = [i for i in range(gone) if ends[i] is not None and ends[i] <= when]
+        bits = np.concatenate([tu.bits[i] for i in kept])
+        result = match_stream(bits, sources[pos], 1 << 20)
+        assert result is not None and result[1] >= 0 and result[3] is None, f"E1 {pos} broken before its commit"
+        dut._log.info(f"E1 {pos}: {result[2]} bits in order up to its commit, position unequipped in the "
+                      f"multiframe completed {(ends[gone] - when) / FC:.2f} frames after the commit")
+
+
+async def sncp_target(dut, h, apb, host, builder_w, probes):
+    for e in probes:
+        lose_pointer(builder_w.tu12s[e])
+
+    async def declared():
+        return (await host.table_read(regs.TBL_LO_STS_A, 2 * probes[0])) & LO_TU_LOP
+
+    mark = await wait_until(h, declared, 48 * FC, "TU-LOP on copy A")
+    start = h.cycle()
+    moved = None
+    while moved is None:
+        if (await host.table_read(regs.TBL_SNCP_CMD, probes[0])) & SNCP_ON_B:
+            moved = h.cycle()
+        assert h.cycle() - start < 4 * FC, "SNCP selector did not move within 4 frames of TU-LOP"
+    return mark, moved
+
+
+@cocotb.test()
+async def protection_targets(dut):
+    """SNCP on TU-LOP and MSP on MS-AIS: selector move after the defect is declared, and E1 resume time."""
+    active = active_e1s()
+    tu_east = {e: (13 * e + 4) % 140 for e in active}
+    h, apb, host, active, west, builder_w, builder_e = await two_lines(dut, 281, tu_east=tu_east)
+    probes = active[40:46]
+    h.start_capture(keep_lines=False)
+    await h.run_frames(50)
+    lop_seen, sncp_moved = await sncp_target(dut, h, apb, host, builder_w, probes)
+    for e in probes:
+        restore_pointer(builder_w.tu12s[e])
+    await h.run_frames(20)
+    await msp_on_copy_a(apb, host)
+    await h.run_frames(30)
+    builder_w.ms_ais = True
+    ais_start = h.cycle()
+
+    async def ms_ais():
+        return (await apb.read(regs.line_sts(0))) & regs.LINE_MS_AIS
+
+    ais_seen = await wait_until(h, ms_ais, 8 * FC, "MS-AIS on west")
+
+    async def on_east():
+        return (await apb.read(regs.GLOBAL_STS)) & GLOBAL_MSP_EAST
+
+    msp_moved = await wait_until(h, on_east, 4 * FC, "MSP switch")
+    await h.run_frames(24)
+    h.stop()
+    sncp_resume = 0.0
+    msp_resume = 0.0
+    for e in active:
+        cycles, data, _ = h.egress_bytes(e)
+        runs, stray = data_segments(data, west[e])
+        assert not stray, f"egress E1 {e}: {len(stray)} bytes neither all-ones nor in order"
+        for first, second in zip(runs, runs[1:]):
+            assert second[2] > first[2] - 512, f"egress E1 {e}: run at byte {second[0]} goes back"
+        for instant, name in ((lop_seen, "sncp"), (ais_seen, "msp")):
+            if name == "sncp" and e not in probes:
+                continue
+            delay = resume_delay(cycles, runs, instant)
+            if name == "sncp":
+                sncp_resume = max(sncp_resume, delay)
+            else:
+                msp_resume = max(msp_resume, delay)
+    dut._log.info(f"SNCP: TU-LOP declared, selector moved {(sncp_moved - lop_seen) / FC:.3f} frames later (read "
+                  f"through the host), E1s resumed at most {sncp_resume:.2f} frames after the declaration")
+    dut._log.info(f"MSP: MS-AIS declared {(ais_seen - ais_start) / FC:.2f} frames after it was queued, selector moved "
+                  f"{(msp_moved - ais_seen) / FC:.3f} frames later, E1s resumed at most {msp_resume:.2f} frames after "
+                  f"the declaration")
+    assert sncp_moved - lop_seen <= FC + 64, f"SNCP moved {(sncp_moved - lop_seen) / FC:.2f} frames after TU-LOP"
+    assert msp_moved - ais_seen <= FC + 64, f"MSP moved {(msp_moved - ais_seen) / FC:.2f} frames after MS-AIS"
+    assert sncp_resume <= 8.0 and msp_resume <= 8.0, f"resumed after {sncp_resume:.2f} and {msp_resume:.2f} frames"
+
+
+@cocotb.test()
+async def reversed_through(dut):
+    """Reversed slot map in the through direction (transmit from west) and on both drop copies."""
+    h, apb, host = await bring_up(dut, rx_w_ppm=6.0, rx_e_ppm=-6.0, rx_e_phase_fs=4000000 // N)
+    active = active_e1s()
+    west = e1_sources(291, active)
+    east = e1_sources(291, active)
+    builder_w = StmBuilder(N, west, tu_pointers={e: (29 * e) % 140 for e in active})
+    builder_e = StmBuilder(N, east, pointers=[520] * N, tu_pointers={e: (29 * e) % 140 for e in active},
+                           j0_text="CPD EAST")
+    h.play_line("w", builder_w, BitShifter(2))
+    h.play_line("e", builder_e, BitShifter(5))
+    for slot in range(N):
+        await host.set_xc("tx", slot, regs.XC_WEST, N - 1 - slot)
+        await host.set_xc("a", slot, regs.XC_WEST, N - 1 - slot)
+        await host.set_xc("b", slot, regs.XC_EAST, N - 1 - slot)
+    await host.commit()
+    h.start_capture()
+    frames = 40 if N > 1 else 60
+    await h.run_frames(frames)
+    h.stop()
+
+    def mirrored(pos):
+        slot, k, l, m = tpos_triple(pos)
+        return pos + (N - 1 - 2 * slot) * 63
+
+    present = [e for e in active if mirrored(e) in west]
+    tx = h.parse_tx("w", positions=[mirrored(e) for e in present])
+    for index, rec in enumerate(tx.records[6:], start=6):
+        for slot, ptr in enumerate(rec["pointers"]):
+            assert ptr["state"] == "NORM", f"tx_w frame {index} slot {slot}: pointer {ptr}"
+    delivered = []
+    for e in present:
+        bits = tx.e1_bits(mirrored(e))
+        result = match_stream(bits, west[e], 1 << 20)
+        assert result is not None and result[1] >= 0 and result[3] is None, f"through E1 {e} broken on tx_w"
+        assert result[2] >= (frames - 30) * 256, f"through E1 {e}: only {result[2]} bits on tx_w"
+        delivered.append(result[2])
+    egress = []
+    for e in present:
+        _, data, _ = h.egress_bytes(mirrored(e))
+        runs, stray = data_segments(data, west[e])
+        assert len(runs) == 1 and not stray, f"egress E1 {mirrored(e)} (west E1 {e}): runs {runs}, stray {stray[:4]}"
+        egress.append(runs[0][3])
+    dut._log.info(f"reversed map: {len(present)} E1s through tx_w with {min(delivered)} to {max(delivered)} bits "
+                  f"in order, dropped with {min(egress)} to {max(egress)} bits in order")

@@ -4,7 +4,7 @@ JOBS ?= $(shell nproc)
 BUILDS := small large
 export TMPDIR := /tmp
 
-.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top format
+.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top mutants format coverage
 
 all: lint elab test
 
@@ -36,6 +36,17 @@ test-unit:
 
 test-top:
 	$(PYTHON) -m pytest -n $(JOBS) -q -rxXfE dv/tests
+
+# pytest exit 1 only means failed tests, which make test reports; their partial runs still count here
+coverage:
+	@find build/coverage -name 'coverage_*.dat' -delete 2> /dev/null || true
+	@CPD_COVERAGE=1 $(PYTHON) -m pytest -n $(JOBS) -q -rxXfE dv; status=$$?; \
+	  if [ $$status -gt 1 ]; then echo "coverage: the test run did not complete (pytest exit $$status)"; exit 1; fi; \
+	  if [ $$status -eq 1 ]; then echo "coverage: some tests failed, see above"; fi
+	$(PYTHON) dv/coverage/report.py
+
+mutants:
+	$(PYTHON) dv/mutants/run.py --jobs $(JOBS)
 
 format:
 	verible-verilog-format --inplace $$(find rtl dv -name '*.sv')

@@ -7,6 +7,7 @@ and gives each the first operator of OPERATORS that applies to it.
 
 import argparse
 import csv
+import random
 import re
 import subprocess
 from pathlib import Path
@@ -40,7 +41,7 @@ CONTROL = re.compile(r"\b(if|case|state|valid|ready|busy|enable|pending|sel)\b|_
 def candidates(units):
     rows = []
     for unit, folder in units.items():
-        for path in sorted((REPO / "rtl" / folder).glob("*.sv")):
+        for path in sorted((REPO / "rtl").glob(folder)):
             in_assert = False
             for number, text in enumerate(path.read_text().splitlines(), start=1):
                 stripped = text.strip()
@@ -64,7 +65,8 @@ def candidates(units):
 
 
 def shuf(lines, count, seed):
-    source = subprocess.run(["bash", "-c", f"yes {seed} | head -c 65536"], capture_output=True, check=True).stdout
+    # a repeated byte pattern is a poor random source for shuf, so the bytes come from a seeded generator
+    source = random.Random(seed).randbytes(1 << 20)
     seed_file = REPO / "build" / "mutants" / "seed.bin"
     seed_file.parent.mkdir(parents=True, exist_ok=True)
     seed_file.write_bytes(source)
@@ -75,7 +77,7 @@ def shuf(lines, count, seed):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--unit", action="append", required=True, help="unit=folder=test, e.g. mapper=mapper=dv/unit/test_mapper.py")
+    parser.add_argument("--unit", action="append", required=True, help="unit=glob=test, the glob under rtl/, e.g. mapper=mapper/*.sv=dv/unit/test_mapper.py")
     parser.add_argument("--count", type=int, required=True)
     parser.add_argument("--seed", default="20261220")
     args = parser.parse_args()
@@ -97,7 +99,7 @@ def main():
     control = [f"{i}" for i, row in enumerate(pool) if row[3] == "control"]
     data = [f"{i}" for i, row in enumerate(pool) if row[3] == "data"]
     half = args.count // 2
-    picked = shuf(control, half, args.seed) + shuf(data, args.count - half, args.seed)
+    picked = shuf(control, half, args.seed + "-control") + shuf(data, args.count - half, args.seed + "-data")
 
     next_id = 1 + max([int(row["id"]) for row in existing] or [0])
     with TABLE.open("a", newline="") as fh:

@@ -34,7 +34,8 @@ def apply(row, root):
 def builds(root, row):
     folder = Path(row["file"]).parent
     files = [root / "rtl" / "cpd_pkg.sv"] + sorted((root / "rtl" / "common").glob("*.sv"))
-    files += sorted((root / folder).glob("*.sv"))
+    if folder.name != "common":
+        files += sorted((root / folder).glob("*.sv"))
     result = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
                              "+define+CPD_N=1", *map(str, files)], capture_output=True, text=True)
     return result.returncode == 0

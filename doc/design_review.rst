@@ -1,0 +1,155 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it and were given only the
+requirements and the plan. Each finding below was worked through with a concrete case and fixed in the
+architecture before the RTL was written. A second round read the plan and the requirements again, and its
+cases are listed after the first. The last column names the test or run that covers each finding, or says
+that none exists yet.
+
+First round
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 10 26 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - At STM-16, copy A slot 0 takes west slot 15 and slot 15 takes west slot 0. An N-byte column-group
+       buffer is overwritten by the next group before slot 15 is read, so one slot is a column off and goes
+       to LOP downstream. N = 1 cannot show it.
+     - High
+     - A 2N-byte ping-pong buffer per input with a latency of N, and sources read the timing N cycles early.
+     - Unit test ``test_vc4_xc.py`` at N = 16 with a fully reversed slot map in all three directions, and the large-build top-level ``loop`` case with every slot map reversed
+   * - R2
+     - An MSP switch at a frame start while the low-order lane counts VC-4 columns from the old line's J1.
+       The east bytes are labelled three columns off, so an E1 receives about 96 bits of its neighbour with no
+       defect declared, and the transmit H1/H2 changes without NDF.
+     - High
+     - The pointer generators and the mapper label every payload byte with its VC-4 column and row, the
+       lanes locate bytes by these labels, and the first H1/H2 after a slot's source changes carries NDF.
+     - Unit test ``test_lo_rx.py`` (relabelled source and ``renew`` taking effect on the next byte) and the top-level ``msp_switch`` case (switch in the middle of a TU-12 multiframe, every E1 checked bit-exact)
+   * - R3
+     - One TU-12 increment was credited as 8 UI to the leak accumulator, but the E1 moves by one TU-12 byte
+       slot, which is 64/9 UI (66/9 UI when data bytes sit next to the V bytes). The loop sees a step of 0.7
+       to 0.9 UI and removes it far more slowly than 64 frames.
+     - High
+     - The exact mean phase is credited with fractional bits.
+     - Unit test ``test_desync.py`` traffic case and the top-level ``pointer_leak`` case, each at pointers with and without data next to the V bytes, phase measured against the source E1
+   * - R4
+     - A table write applied in the idle cycles of transmit row 1 reaches the mapper, which runs ahead of the
+       timing, in the middle of the payload, so one TU-12 is built from two E1s within one frame.
+     - High
+     - Two-bank tables flip at the frame start that the reader sees on its own stream.
+     - Top-level ``add_table_swap`` case (each swapped position carries the old E1 and then the new one, with no mixed multiframe) and the bank-flip checks of ``test_vc12_xc.py``
+   * - R5
+     - Two add-address writes to one TU-12 within a frame both pass a check against the applied inverse
+       table, and the first E1's ingress is silently dropped.
+     - High
+     - The duplicate check reads the shadow bank, which holds every accepted write.
+     - Unit test ``test_vc12_xc.py`` (the same add address twice in one frame, a swap) and the top-level ``add_table_swap`` case
+   * - R6
+     - STM-1 has only three A1 and three A2 bytes, so a 16-byte hunt window always covers scrambled payload
+       and never matches.
+     - High
+     - The hunt window is min(3N, 8) A1 and min(3N, 8) A2 bytes.
+     - Unit test ``test_rx_framer.py`` at all 8 bit offsets in both builds and the top-level ``framing`` case in the small build
+   * - R7
+     - In one cycle the egress visit updates one E1's NCO state while lane A credits another E1's adjustment
+       to the same RAM, and the mapper's ingress and builder share one RAM. That is two reads and two writes
+       per cycle on a 1R1W macro.
+     - High
+     - Owners publish modulo counts and the last stamp in small RAMs of their own and readers keep last-seen
+       copies. The mapper's state is split into ingress-owned, builder-owned and published RAMs.
+     - Every RAM sits behind a wrapper with exactly one read and one write port, and the wrapper assertions (addresses in range, enables known, read of a word being written returns garbage) run in every test
+   * - R8
+     - With an E1 at 50 ppm and the fastest leak, the stamp rounding step and a 1/8 UI leak step land on the
+       same byte in about 31% of runs and show as 3/16 UI.
+     - Medium
+     - The leak quantum is 1/16 UI every half frame.
+     - Unit test ``test_desync.py`` at 0, 20 and 50 ppm and the top-level ``pointer_leak`` case, each reporting the largest step
+   * - R9
+     - After an MSP switch that follows west B3 errors, the G1 REI last-seen count still belongs to west, so
+       east's counter yields a false pending REI. V5 REI after an SNCP switch has the same fault.
+     - High
+     - The consumer reloads its last-seen count from the new source in the frame of the change.
+     - Unit tests ``test_ho_poh.py`` (G1 REI reload on a change to east, to the MSP line and across an MSP switch) and ``test_mapper.py`` (V5 REI across a copy-B switch). A top-level frame-for-frame comparison across switches is not yet written
+   * - R10
+     - Both copies of an E1 lose their pointers, B recovers first and the selector moves to it. The egress
+       reads B at A's fill, 16 bytes behind a write pointer that stopped 5 ms earlier, so stale bits leave as
+       traffic.
+     - High
+     - A per-position count of bytes written since the defect cleared keeps the E1 all-ones until it reaches
+       the centre fill.
+     - Unit test ``test_desync.py`` protection case (both copies in defect, copy B recovers first, no pre-defect byte leaves). A top-level case is not yet written
+   * - R11
+     - A receive reset alone after two commits resets the last-seen toggle to the same value, so the domain
+       runs reset settings indefinitely. A transmit reset after three commits loads the reset snapshot before
+       any commit.
+     - High
+     - A receive domain loads the snapshot when it leaves reset and ignores the toggle while the transmit
+       reset is asserted.
+     - Unit test ``test_host.py`` (each reset alone after 1, 2, 3 and 2 commits, an access right after the transmit reset) and the top-level ``reset_rx_west``, ``reset_rx_east`` and ``reset_tx`` cases
+   * - R12
+     - At STM-1 with the true alignment at bit offset 3 and a constant payload region forming the framing word
+       at offset 4 every frame, the false candidate is found first and confirmed, so the line never comes up.
+     - High
+     - Candidates per bit offset, and B1 decides between two confirmed candidates. The design holds four
+       candidates per offset (see S1).
+     - Unit test ``test_rx_framer.py`` (false word one bit off, recurring every frame, met first) and the top-level ``framing`` case
+
+Second round
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 10 26 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - The payload repeats the framing word every frame at the same bit offset as the real word and is seen
+       first. With one candidate per offset the framer either locks on the payload (the real word never
+       becomes a candidate, so B1 is never consulted) or the two words displace each other and neither
+       confirms.
+     - High
+     - Each bit offset holds four candidates, each with its own frame position and BIP-8. A candidate is declared at its B1 byte when B1 matches, and a candidate without a rival at any offset is declared on its fourth framing word
+     - Unit test ``test_rx_framer.py`` with one and with three payload framing words at the true offset, met first, in both builds
+   * - S2
+     - HO PLM and LOM were only reported, so after a far-end change to byte-synchronous mapping the destuffer
+       kept reading C and S bits at the asynchronous positions and delivered wrong bits with no AIS.
+     - High
+     - HO PLM and LOM set the slot's squelch, which the lanes treat as TU-AIS on every TU-12 and the SNCP selector as SF. LO PLM is an SNCP signal fail, so an E1 whose copies both show PLM carries all-ones
+     - Unit tests ``test_ho_poh.py`` (squelch on PLM and LOM) and ``test_vc12_xc.py`` (PLM on copy A selects a clean copy B). A top-level case is not yet written
+   * - S3
+     - Slots that join an AU-4-4c or AU-4-16c keep the store fills they had as independent AU-4s. A shared
+       adjustment decision preserves the difference, so the VC-4-Xc columns leave out of order until a slip.
+     - High
+     - When a group forms or breaks up, the leader restarts through fill and hunt, every member reads at the leader's addresses, and the group comes back with one NDF
+     - Unit test ``test_hopp.py`` at N = 16 (two AU-4-4c groups, one formed while its leader runs)
+   * - S4
+     - After an MSP switch on LOF the lane's TU-12 interpreters are in AIS from the failing line. Leaving AIS
+       takes three equal pointers at one per four frames, so the E1 cannot resume within 8 frames.
+     - High
+     - After a lane slot's source changes, each TU-12 interpreter accepts the first valid pointer at once and starts at the byte index it implies
+     - Unit test ``test_lo_rx.py`` (``renew`` after AU-AIS, 1.70 frames to the first beat at N = 1). A top-level MSP switch on LOF is not yet written
+   * - S5
+     - An SNCP hand-over at equal instantaneous fill ignores that the two copies' TU-12 byte-gap ripples are
+       out of phase, which gives the NCO a phase step of up to 28 UI.
+     - High
+     - The desynchronizer corrects each copy's fill for the byte-gap pattern at its VC-12 index and pointer, hands over at equal corrected fill and reloads the adjustment count from the new copy
+     - Unit test ``test_desync.py`` protection case (five hand-overs, largest stamp step 0.063 UI). The residue still drifts the output by up to 3.6 UI over the following 40 frames, which is listed as a known issue
+   * - S6
+     - Table writes made between a commit request and the bank flip land in the bank that is about to flip and
+       go live uncommitted.
+     - High
+     - Every owner of a two-bank table holds table writes from the cycle a commit is accepted until its flip and copy-back have finished, and the host refuses configuration writes while a commit is pending
+     - Unit tests ``test_vc12_xc.py``, ``test_lo_rx.py``, ``test_mapper.py`` and ``test_host.py`` (a write issued after the commit is held or stays in the shadow bank)

@@ -3,10 +3,10 @@ import pytest
 import top_sim
 
 SMALL = [
-    ("k_and_s1", 150),
+    ("k_and_s1", 160),
     ("j0_trace", 230),
-    ("ho_path_defects", 320),
-    ("lo_path_defects", 420),
+    ("ho_path_defects", 340),
+    ("lo_path_defects", 440),
     ("dcc_receive", 70),
     ("b2_msp", 140),
     ("alarm_tree", 90),

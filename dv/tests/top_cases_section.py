@@ -171,7 +171,7 @@ def j0_changes(values):
     return changes
 
 
-def match_events(expected, seen, name, late=3):
+def match_events(expected, seen, name, late=2):
     """Every expected frame is met by one seen event at most `late` frames later, and nothing else is seen."""
     seen = list(seen)
     for frame in expected:
@@ -260,12 +260,13 @@ async def k_and_s1(dut):
         (76, {"s1": 0x02}), (83, {"s1": 0x0F}),
         (88, {"s1": 0x04}),
         (104, {"s1": 0x05}), (105, {"s1": 0x04}),
+        (110, {"k1": 0x55}), (113, {"k1": 0x22}),
     ]
     for offset, fields in steps:
         west.at(base + offset, **fields)
     h.start_capture(keep_egress=False)
     record = []
-    await poll_events(dut, apb, 0, base + 116 - playing(dut), record)
+    await poll_events(dut, apb, 0, base + 122 - playing(dut), record)
 
     # forced defects on the transmit ports
     forced_from = len(h.tx_frames)
@@ -409,6 +410,8 @@ def check_windows(h, sources, active, windows, data_windows, name):
         cycles, data, _ = h.egress_bytes(e)
         found = check_segments(data, sources[e], f"{name}: egress E1 {e}", 10 * 256, slack=64)
         for begin, end in windows.get(e, []):
+            # the clear is seen by polling a quarter frame apart, so the window stops a third of a frame early
+            end -= FC // 3
             inside = data[(cycles >= begin) & (cycles < end)]
             assert inside.size > 8, f"{name}: E1 {e} has no egress bytes in its defect window"
             assert np.all(inside == 0xFF), (
@@ -432,6 +435,29 @@ async def wait_status(dut, apb, address, bit, state, limit_frames, step=1):
         assert int(dut.cycle.value) - start < limit_frames * FC, (
             f"status 0x{address:04x} bit 0x{bit:x} not {int(state)} within {limit_frames} frames (0x{value:08x})")
         await sim_frames(step / 4)
+
+
+async def first_clear(dut, readers, bit, limit_frames):
+    """Cycle at which the first of several status words shows bit clear."""
+    start = int(dut.cycle.value)
+    while True:
+        for read in readers:
+            if not (await read()) & bit:
+                return int(dut.cycle.value)
+        assert int(dut.cycle.value) - start < limit_frames * FC, f"bit 0x{bit:x} still set after {limit_frames} frames"
+        await sim_frames(0.25)
+
+
+def ho_reader(apb, line):
+    async def read():
+        return await apb.read(regs.ho_sts(line, 0))
+    return read
+
+
+def lo_reader(host, table, pos):
+    async def read():
+        return await host.table_read(table, 2 * pos)
+    return read
 
 
 @cocotb.test()
@@ -461,7 +487,7 @@ async def ho_path_defects(dut):
     await h.run_frames(14)
     for line_model in (west, east):
         line_model.vc4s[0].c2 = 0x02
-    off = await wait_status(dut, apb, regs.ho_sts(0, 0), HO_PLM, False, 12)
+    off = await first_clear(dut, [ho_reader(apb, 0), ho_reader(apb, 1)], HO_PLM, 12)
     windows.append((on + 2 * FC, off))
     marks["PLM"] = (on, off)
     await h.run_frames(24)
@@ -478,7 +504,7 @@ async def ho_path_defects(dut):
     await h.run_frames(12)
     for line_model in (west, east):
         line_model.vc4s[0].c2 = 0x02
-    off = await wait_status(dut, apb, regs.ho_sts(0, 0), HO_UNEQ, False, 12)
+    off = await first_clear(dut, [ho_reader(apb, 0), ho_reader(apb, 1)], HO_UNEQ, 12)
     windows.append((enabled + 2 * FC, off))
     marks["UNEQ"] = (on, enabled, off)
     await h.run_frames(24)
@@ -491,10 +517,10 @@ async def ho_path_defects(dut):
     await h.run_frames(10)
     await apb.write(regs.HO_CTRL, ho_ctrl_word(tim_en=0, ais_on_tim=1, ais_on_uneq=1))
     await host.commit()
-    off = await wait_status(dut, apb, regs.ho_sts(0, 0), HO_TIM, False, 8)
+    off = await first_clear(dut, [ho_reader(apb, 0), ho_reader(apb, 1)], HO_TIM, 8)
     windows.append((on + 2 * FC, off))
     marks["TIM"] = (on, off)
-    await h.run_frames(24)
+    await h.run_frames(40)
     h.stop()
     base = h.tx_frames[0]["base"]
     dut._log.info("HO defects (frames since capture): " + ", ".join(
@@ -541,15 +567,17 @@ async def lo_path_defects(dut):
         line_model.vc12s[plm_e1].label = 0b010
         line_model.vc12s[uneq_e1].label = 0b010
     for pos, bit in ((plm_e1, LO_PLM), (uneq_e1, LO_UNEQ)):
-        marks[pos].append(await wait_lo(dut, host, regs.TBL_LO_STS_A, pos, bit, False, 40))
+        readers = [lo_reader(host, table, pos) for table in (regs.TBL_LO_STS_A, regs.TBL_LO_STS_B)]
+        marks[pos].append(await first_clear(dut, readers, bit, 40))
     on = 0
     for table in (regs.TBL_LO_STS_A, regs.TBL_LO_STS_B):
         on = max(on, await wait_lo(dut, host, table, tim_e1, LO_TIM, True, 240, step=4))
     await h.run_frames(10)
     await apb.write(regs.LO, lo_word(tim_en=0, ais_on_tim=1))
     await host.commit()
-    marks[tim_e1] = [on, await wait_lo(dut, host, regs.TBL_LO_STS_A, tim_e1, LO_TIM, False, 8)]
-    await h.run_frames(24)
+    readers = [lo_reader(host, table, tim_e1) for table in (regs.TBL_LO_STS_A, regs.TBL_LO_STS_B)]
+    marks[tim_e1] = [on, await first_clear(dut, readers, LO_TIM, 8)]
+    await h.run_frames(40)
     h.stop()
     base = h.tx_frames[0]["base"]
     dut._log.info("LO defects (E1: frames since capture): " + ", ".join(
@@ -874,14 +902,19 @@ async def alarm_tree(dut):
     await tree_check(dut, apb, "before the sequence break")
     broken = inject_break(h)
     await sim_frames(4)
-    event_lag = monitor.first(1, broken) - broken
+    rise = monitor.first(1, broken)
+    assert rise is not None, "no irq for the tributary sequence break"
+    event_lag = rise - broken
     summary, *_ = await tree_check(dut, apb, "sequence break")
     assert summary == 0b10000
     await sim_frames(1)
     start = int(dut.cycle.value) + 40
     await at_cycle(dut, start)
     await apb.write(regs.GLOBAL_EVT, GLOBAL_SEQ_ERR)
-    clear_lag = monitor.first(0, start) - start
+    await Timer(round(20 * PERIOD_PS), "ps")
+    fall = monitor.first(0, start)
+    assert fall is not None, "irq did not fall after the W1C of the sequence error"
+    clear_lag = fall - start
     await tree_check(dut, apb, "sequence break cleared")
     dut._log.info(f"sequence break seen on irq {event_lag} cycles after the harness break, "
                   f"a W1C started at cycle s drops irq at s + {clear_lag}")

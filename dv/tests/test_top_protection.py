@@ -4,6 +4,7 @@ import top_sim
 
 SMALL = [
     ("msp_mid_multiframe", 180),
+    ("msp_mid_multiframe_in_phase", 180),
     ("msp_on_lof", 140),
     ("rei_across_msp", 130),
     ("rei_across_sncp", 150),

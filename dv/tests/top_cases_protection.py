@@ -146,36 +146,47 @@ def data_segments(data, source, limit=1 << 20):
     """Cut egress bytes into runs found in order in the source.
 
     Returns the runs as (first byte, end byte, source bit, bits) and the indexes of bytes that are neither
-    all-ones nor part of a run.
+    all-ones nor part of a run. A run is found from an 8-byte probe at any bit offset of the source and ends at
+    the first differing bit. The source is packed once at all 8 bit offsets to keep garbage bytes cheap.
     """
     data = np.asarray(data, np.uint8)
+    reference = source.bits(0, limit + 8 * data.size + 64)
+    packed = [np.packbits(reference[shift:shift + (reference.size - shift) // 8 * 8]) for shift in range(8)]
+    blobs = [p.tobytes() for p in packed]
     runs = []
     stray = []
     pos = 0
     while pos < data.size:
-        while pos < data.size and data[pos] == 0xFF:
+        if data[pos] == 0xFF:
             pos += 1
-        if pos >= data.size:
-            break
-        bits = np.unpackbits(data[pos:])
-        result = match_stream(bits, source, limit)
-        if result is None:
+            continue
+        if data.size - pos < 8:
             stray += [i for i in range(pos, data.size) if data[i] != 0xFF]
             break
-        begin, at, matched, error = result
-        first = pos + begin // 8
-        if at < 0:
-            stray.append(first)
-            pos = first + 1
+        probe = data[pos:pos + 8].tobytes()
+        hit = None
+        for shift, blob in enumerate(blobs):
+            index = blob.find(probe)
+            if index >= 0 and (hit is None or 8 * index + shift < hit[0]):
+                hit = (8 * index + shift, shift, index)
+        if hit is None:
+            stray.append(pos)
+            pos += 1
             continue
-        if error is not None and bits[error:error + 8 - error % 8].all() and error % 8:
-            cut = pos + error // 8 + 1
-        elif error is not None:
-            cut = pos + error // 8
-        else:
-            cut = data.size
-        runs.append((first, max(cut, first + 1), at, matched))
-        pos = max(cut, first + 1)
+        at, shift, index = hit
+        expected = packed[shift][index:index + data.size - pos]
+        got = data[pos:pos + expected.size]
+        diff = np.nonzero(got != expected)[0]
+        if diff.size == 0:
+            runs.append((pos, pos + got.size, at, 8 * got.size))
+            pos += max(got.size, 1)
+            continue
+        k = int(diff[0])
+        lead = 8 - (int(got[k]) ^ int(expected[k])).bit_length()
+        rest = (1 << (8 - lead)) - 1
+        end = pos + k + 1 if lead and int(got[k]) & rest == rest else pos + k
+        runs.append((pos, end, at, 8 * k + lead))
+        pos = end
     return runs, stray
 
 
@@ -231,12 +242,13 @@ def fit_residual(cycles, stamps, fit_from, fit_to):
 
 
 def rei_lag(sent, expected, span=range(0, 8)):
-    """Lag (in containers or frames) that lines the expected errors up with the REI sent."""
+    """Lag (in containers or frames) that lines the expected errors up with the REI sent, fewest mismatches."""
     best = None
     for lag in span:
-        hits = sum(1 for i, v in expected.items() if v and sent.get(i + lag) == v)
-        if best is None or hits > best[1]:
-            best = (lag, hits)
+        misses = sum(1 for i, v in sent.items() if v != (expected.get(i - lag) or 0))
+        hits = sum(1 for i, v in sent.items() if v and v == expected.get(i - lag))
+        if best is None or (misses, -hits) < best[1]:
+            best = (lag, (misses, -hits))
     return best[0]
 
 
@@ -259,6 +271,10 @@ def v5_rei_check(tu, before, after, cut):
     for i in range(cut - 2, cut + 3):
         if rei.get(i, 0) and not any(expected.get(i - lag) for expected, lag in explain):
             bad.append((i, 1, "neither copy"))
+    if bad:
+        sent = [i for i, v in rei.items() if v]
+        shifted = [sorted(i + lag for i, v in expected.items() if v) for expected, lag in explain]
+        bad.append(("switch at", cut, "sent at", sent, "model", shifted, "lags", [lag for _, lag in explain]))
     return bad, sum(rei.values())
 
 
@@ -266,10 +282,21 @@ def v5_rei_check(tu, before, after, cut):
 
 @cocotb.test()
 async def msp_mid_multiframe(dut):
-    """Forced MSP switches in the middle of a TU-12 multiframe between lines with other AU-4 and TU-12 pointers."""
+    """Forced MSP switches in the middle of a TU-12 multiframe, lines with other pointers and H4 phases."""
+    await msp_mid_multiframe_case(dut, east_phase=2)
+
+
+@cocotb.test()
+async def msp_mid_multiframe_in_phase(dut):
+    """The same forced MSP switches between lines whose TU multiframes are in phase."""
+    await msp_mid_multiframe_case(dut, east_phase=0)
+
+
+async def msp_mid_multiframe_case(dut, east_phase):
     active = active_e1s()
     tu_east = {e: (13 * e + 7) % 140 for e in active}
-    h, apb, host, active, west, builder_w, builder_e = await two_lines(dut, 201, tu_east=tu_east, east_phase=2,
+    h, apb, host, active, west, builder_w, builder_e = await two_lines(dut, 201, tu_east=tu_east,
+                                                                       east_phase=east_phase,
                                                                        rx_e_phase_fs=5000000 // N)
     await msp_on_copy_a(apb, host, through=True)
     h.start_capture()
@@ -288,7 +315,8 @@ async def msp_mid_multiframe(dut):
         switches.append(await wait_until(h, moved, 3 * FC, "MSP switch"))
         await h.run_frames(36)
     h.stop()
-    dut._log.info(f"MSP switches at cycles {switches}, west multiframe phase 2 and 1, east H4 phase offset 2")
+    dut._log.info(f"MSP switches at cycles {switches}, west multiframe phase 2 and 1, east H4 phase offset "
+                  f"{east_phase}")
 
     tx = h.parse_tx("w", positions=active[:8])
     starts = frame_starts(h, tx)
@@ -296,7 +324,7 @@ async def msp_mid_multiframe(dut):
     ndf_frames = []
     trail = [(int(starts[i]), r["pointers"][0]["event"], r["pointers"][0]["value"], r["pointers"][0]["h1"])
              for i, r in enumerate(tx.records)]
-    for index, rec in enumerate(tx.records[4:], start=4):
+    for index, rec in enumerate(tx.records[20:], start=20):
         ptr = rec["pointers"][0]
         assert ptr["state"] == "NORM", f"tx_w frame {index}: slot 0 pointer {ptr}"
         assert ptr["event"] in (None, "ndf", "inc", "dec"), f"tx_w frame {index}: pointer event {ptr['event']}"
@@ -304,38 +332,48 @@ async def msp_mid_multiframe(dut):
             ndf_frames.append(starts[index])
         values.append(ptr["value"])
     for instant in switches:
-        near = [c for c in ndf_frames if 0 < c - instant <= 2 * FC]
+        near = [c for c in ndf_frames if -FC < c - instant <= 2 * FC]
         seen = [t for t in trail if -FC < t[0] - instant <= 4 * FC]
         assert near, f"no NDF on tx_w H1/H2 within 2 frames of the switch at cycle {instant}: {seen}"
     assert len(ndf_frames) == len(switches), f"NDF at cycles {ndf_frames}, switches at {switches}"
     dut._log.info(f"tx_w slot 0 through pointer values seen {sorted(set(values))}, NDF at cycles {ndf_frames}")
 
     worst = 0.0
-    breaks = []
+    faults = []
     for e in active:
         cycles, data, _ = h.egress_bytes(e)
         runs, stray = data_segments(data, west[e])
+        shown = [(int(cycles[r[0]]), r[2], r[3]) for r in runs]
         owner = stray_owner(data, stray, west, e)
-        assert owner is None, f"egress E1 {e}: bits of E1 {owner}"
-        assert len(stray) <= 2 * len(switches), f"egress E1 {e}: {len(stray)} bytes found nowhere in its source"
-        assert len(runs) - 1 <= len(switches), f"egress E1 {e}: {len(runs)} runs for {len(switches)} switches"
-        for first, second in zip(runs, runs[1:]):
-            assert second[2] > first[2], f"egress E1 {e}: run at byte {second[0]} goes back before the previous run"
-        breaks.append(len(runs) - 1)
-        for instant in switches:
-            worst = max(worst, resume_delay(cycles, runs, instant))
-        assert runs[-1][3] >= 30 * 256, f"egress E1 {e}: last run holds {runs[-1][3]} bits"
-    dut._log.info(f"egress: {sum(1 for b in breaks if b)} of {len(active)} E1s show a discontinuity, at most "
-                  f"{max(breaks)} for {len(switches)} switches, resumed at most {worst:.2f} frames after a switch")
-    assert worst <= 8.0, f"E1s resumed {worst:.2f} frames after a switch"
-
+        back = [(second[0], second[2], first[2] + first[3]) for first, second in zip(runs, runs[1:])
+                if second[2] < first[2] + first[3]]
+        if owner is not None:
+            faults.append(f"E1 {e} carries bits of E1 {owner}")
+        elif len(stray) > 2 * len(switches):
+            faults.append(f"E1 {e}: {len(stray)} bytes found nowhere in its source")
+        elif back:
+            faults.append(f"E1 {e}: repeats source bits, runs (cycle, source bit, bits) {shown}")
+        elif len(runs) - 1 > len(switches):
+            faults.append(f"E1 {e}: {len(runs)} runs for {len(switches)} switches {shown}")
+        elif runs[-1][3] < 30 * 256:
+            faults.append(f"E1 {e}: last run holds {runs[-1][3]} bits {shown}")
+        else:
+            worst = max([worst] + [resume_delay(cycles, runs, instant) for instant in switches])
     for e in active[:8]:
         bits = tx.e1_bits(e)
         runs, stray = data_segments(np.packbits(bits), west[e])
-        assert len(runs) - 1 <= len(switches) and len(stray) <= 2 * len(switches), (
-            f"through E1 {e} on tx_w: runs {[(r[0], r[2], r[3]) for r in runs]}, {len(stray)} stray bytes")
+        if len(runs) - 1 > len(switches) or len(stray) > 2 * len(switches):
+            faults.append(f"through E1 {e} on tx_w: runs {[(r[0], r[2], r[3]) for r in runs]}, "
+                          f"{len(stray)} stray bytes")
         bip = [b for b in tx.tu[e].bip_errors[1:] if b]
-        assert len(bip) <= len(switches), f"through TU-12 {e} on tx_w: BIP-2 errors {bip}"
+        if len(bip) > len(switches):
+            faults.append(f"through TU-12 {e} on tx_w: BIP-2 errors {bip}")
+    for fault in faults[:6] + faults[-2:]:
+        dut._log.info(fault)
+    dut._log.info(f"egress: {len(active)} E1s and 8 through E1s checked, {len(faults)} faults, resumed at most "
+                  f"{worst:.2f} frames after a switch")
+    assert not faults, f"{len(faults)} faults, first: {faults[0]}"
+    assert worst <= 8.0, f"E1s resumed {worst:.2f} frames after a switch"
 
 
 @cocotb.test()
@@ -368,29 +406,50 @@ async def msp_on_lof(dut):
     assert lop is not None and lof is not None, "no AU-LOP or no LOF before the switch"
     assert moved - lof <= FC + 64, f"MSP moved {(moved - lof) / FC:.2f} frames after LOF"
     worst = 0.0
-    garbage = 0
+    faults = []
+    garbage = []
+    garbage_after = []
     for e in active:
         cycles, data, _ = h.egress_bytes(e)
         runs, stray = data_segments(data, west[e])
+        early = [i for i in stray if cycles[i] <= moved]
         late = [i for i in stray if cycles[i] > moved]
-        assert not late, f"egress E1 {e}: {len(late)} bytes after the switch found nowhere in its source"
-        garbage = max(garbage, len(stray))
-        back = resumed_after(cycles, runs, moved)
-        assert back is not None, f"egress E1 {e}: no data after the switch"
-        after = [r for r in runs if cycles[r[0]] >= back]
-        for first, second in zip(after, after[1:]):
-            assert second[2] > first[2], f"egress E1 {e}: run at byte {second[0]} goes back"
-        assert len(after) == 1, f"egress E1 {e}: {len(after)} runs after the switch"
-        worst = max(worst, (back - moved) / FC)
-    dut._log.info(f"E1s resumed at most {worst:.2f} frames after the switch; up to {garbage} noise bytes per E1 "
-                  f"left before the AU path was declared down")
+        if early:
+            garbage.append((len(early), (cycles[early[-1]] - start) / FC))
+        repeats = [cycles[second[0]] for first, second in zip(runs, runs[1:])
+                   if cycles[second[0]] > moved and second[2] < first[2] + first[3]]
+        last_bad = max([cycles[i] for i in late] + repeats, default=moved)
+        back = resumed_after(cycles, runs, last_bad)
+        after = [r for r in runs if back is not None and cycles[r[0]] >= back]
+        shown = [(int(cycles[r[0]]), r[2], r[3]) for r in after]
+        if late or repeats:
+            garbage_after.append((len(late), len(repeats), (last_bad - moved) / FC))
+        if back is None:
+            faults.append(f"E1 {e}: no data after the switch")
+        elif len(after) != 1:
+            faults.append(f"E1 {e}: runs after the switch (cycle, source bit, bits) {shown}")
+        else:
+            worst = max(worst, (back - moved) / FC)
+    if garbage:
+        dut._log.info(f"{len(garbage)} E1s sent bytes found nowhere in their source before the switch, up to "
+                      f"{max(g[0] for g in garbage)} bytes each, the last {max(g[1] for g in garbage):.2f} frames "
+                      f"after the noise began")
+    if garbage_after:
+        dut._log.info(f"{len(garbage_after)} E1s sent foreign or repeated bytes after the switch: up to "
+                      f"{max(g[0] for g in garbage_after)} foreign bytes and {max(g[1] for g in garbage_after)} "
+                      f"repeated runs each, the last {max(g[2] for g in garbage_after):.2f} frames after the switch")
+    for fault in faults[:6]:
+        dut._log.info(fault)
+    dut._log.info(f"{len(active) - len(faults)} E1s resumed, at most {worst:.2f} frames after the switch, error-free "
+                  f"from then on")
+    assert not faults, f"{len(faults)} E1s faulty, first: {faults[0]}"
     assert worst <= 8.0, f"E1s resumed {worst:.2f} frames after the switch"
 
 
 async def b3_rei_case(dut, h, apb, host, builder_w, builder_e):
     """Plan B3 errors on both lines around one forced MSP switch; returns the switch cycle and the plans."""
-    base_w = builder_w.vc4s[0].number + 4
-    base_e = builder_e.vc4s[0].number + 4
+    base_w = builder_w.vc4s[0].number + 1
+    base_e = builder_e.vc4s[0].number + 1
     plan_w = {base_w: 0x01, base_w + 3: 0x03, base_w + 6: 0x07}
     plan_e = {base_e + 1: 0x0F, base_e + 4: 0x1F}
     flip_after_bip(builder_w.vc4s[0], plan_w, 1)

@@ -10,7 +10,6 @@ SMALL = [
     ("dcc_receive", 70),
     ("b2_msp", 140),
     ("alarm_tree", 90),
-    ("second_counters", 8200),
     ("r11_resets", 140),
 ]
 
@@ -18,3 +17,8 @@ SMALL = [
 @pytest.mark.parametrize("case, frames", SMALL)
 def test_section_small(case, frames):
     top_sim.run(case, n=1, seed=13, frames=frames, module="top_cases_section")
+
+
+# about 8,100 frames, so it runs for several minutes
+def test_second_counters_small():
+    top_sim.run("second_counters", n=1, seed=13, frames=8200, module="top_cases_section")

@@ -333,6 +333,7 @@ async def k_and_s1(dut):
     for r in tx_w.records[-3:]:
         assert r["k2"] & 7 == 0b110, f"forced MS-RDI: tx_w K2 0x{r['k2']:02x}"
         assert r["a1a2_ok"] and r["b1_errors"] == 0 and r["b2_errors"] == 0, "tx_w framing or parity with MS-RDI"
+        assert not np.all(r["frame"][~GEO.rsoh_mask] == 0xFF), "tx_w in MS-AIS though only tx_e was forced"
     rsoh = GEO.rsoh_mask
     for r in tx_e.records[-3:]:
         outside = r["frame"][~rsoh]

@@ -5,8 +5,8 @@ import top_sim
 SMALL = [
     ("k_and_s1", 160),
     ("j0_trace", 230),
-    ("ho_path_defects", 340),
-    ("lo_path_defects", 440),
+    ("ho_path_defects", 360),
+    ("lo_path_defects", 460),
     ("dcc_receive", 70),
     ("b2_msp", 140),
     ("alarm_tree", 90),

@@ -470,7 +470,7 @@ async def ho_path_defects(dut):
     for line in (0, 1):
         for index, byte in enumerate(own):
             assert await host.table_write(TBL_J1_EXP, (line << 10) | index, byte), "J1 expected write refused"
-    await apb.write(regs.HO_CTRL, ho_ctrl_word(tim_en=1, ais_on_tim=1))
+    await apb.write(regs.HO_CTRL, ho_ctrl_word(tim_en=1))
     await host.commit()
     h.start_capture(keep_lines=False)
     await h.run_frames(45)
@@ -498,7 +498,7 @@ async def ho_path_defects(dut):
         line_model.vc4s[0].c2 = 0x00
     on = max([await wait_status(dut, apb, regs.ho_sts(line, 0), HO_UNEQ, True, 12) for line in (0, 1)])
     await h.run_frames(10)
-    await apb.write(regs.HO_CTRL, ho_ctrl_word(tim_en=1, ais_on_tim=1, ais_on_uneq=1))
+    await apb.write(regs.HO_CTRL, ho_ctrl_word(tim_en=1, ais_on_uneq=1))
     await host.commit()
     enabled = int(dut.cycle.value)
     data_windows.append((on + 2 * FC, enabled))
@@ -510,17 +510,22 @@ async def ho_path_defects(dut):
     marks["UNEQ"] = (on, enabled, off)
     await h.run_frames(24)
 
-    # j1 trace mismatch, cleared by disabling TIM
+    # j1 trace mismatch, squelch only with its enable, cleared by disabling TIM
     other = trace_frame("FOREIGN VC4")
     for line_model in (west, east):
         line_model.vc4s[0].j1 = other
     on = max([await wait_status(dut, apb, regs.ho_sts(line, 0), HO_TIM, True, 80, step=2) for line in (0, 1)])
     await h.run_frames(10)
+    await apb.write(regs.HO_CTRL, ho_ctrl_word(tim_en=1, ais_on_tim=1, ais_on_uneq=1))
+    await host.commit()
+    enabled = int(dut.cycle.value)
+    data_windows.append((on + 2 * FC, enabled))
+    await h.run_frames(12)
     await apb.write(regs.HO_CTRL, ho_ctrl_word(tim_en=0, ais_on_tim=1, ais_on_uneq=1))
     await host.commit()
     off = await first_clear(dut, [ho_reader(apb, 0), ho_reader(apb, 1)], HO_TIM, 8)
-    windows.append((on + 2 * FC, off))
-    marks["TIM"] = (on, off)
+    windows.append((enabled + 2 * FC, off))
+    marks["TIM"] = (on, enabled, off)
     await h.run_frames(40)
     h.stop()
     base = h.tx_frames[0]["base"]
@@ -528,7 +533,7 @@ async def ho_path_defects(dut):
         f"{k} {[round((c - base) / FC, 1) for c in v]}" for k, v in marks.items()))
     check_windows(h, sources, active, {e: windows for e in active}, {e: data_windows for e in active}, "HO")
     dut._log.info(f"{len(active)} dropped E1s all-ones through PLM, enabled UNEQ and enabled TIM, data kept "
-                  "through UNEQ without its enable")
+                  "through UNEQ and TIM without their enables")
 
 
 @cocotb.test()
@@ -543,8 +548,7 @@ async def lo_path_defects(dut):
             for index, byte in enumerate(trace):
                 ok = await host.table_write(TBL_J2_EXP, (lane << 15) | (pos * 16 + index), byte)
                 assert ok, f"J2 expected write refused (lane {lane}, position {pos})"
-    await apb.write(regs.LO, lo_word(tim_en=1, ais_on_tim=1))
-    await apb.write(regs.SNCP, sncp_word(tim_sf=1))
+    await apb.write(regs.LO, lo_word(tim_en=1))
     await host.commit()
     h.start_capture(keep_lines=False)
     await h.run_frames(48)
@@ -574,18 +578,25 @@ async def lo_path_defects(dut):
     for table in (regs.TBL_LO_STS_A, regs.TBL_LO_STS_B):
         on = max(on, await wait_lo(dut, host, table, tim_e1, LO_TIM, True, 240, step=4))
     await h.run_frames(10)
+    await apb.write(regs.LO, lo_word(tim_en=1, ais_on_tim=1))
+    await apb.write(regs.SNCP, sncp_word(tim_sf=1))
+    await host.commit()
+    enabled = int(dut.cycle.value)
+    await h.run_frames(12)
     await apb.write(regs.LO, lo_word(tim_en=0, ais_on_tim=1))
     await host.commit()
     readers = [lo_reader(host, table, tim_e1) for table in (regs.TBL_LO_STS_A, regs.TBL_LO_STS_B)]
-    marks[tim_e1] = [on, await first_clear(dut, readers, LO_TIM, 8)]
+    marks[tim_e1] = [on, enabled, await first_clear(dut, readers, LO_TIM, 8)]
     await h.run_frames(40)
     h.stop()
     base = h.tx_frames[0]["base"]
     dut._log.info("LO defects (E1: frames since capture): " + ", ".join(
         f"{e} {[round((c - base) / FC, 1) for c in v]}" for e, v in marks.items()))
-    windows = {e: [(v[0] + 2 * FC, v[1])] for e, v in marks.items()}
-    check_windows(h, sources, active, windows, {}, "LO")
-    dut._log.info("PLM (label 100), UNEQ and J2 TIM each gave all-ones on their own E1 only")
+    windows = {e: [(v[-2] + 2 * FC, v[-1])] for e, v in marks.items()}
+    data_windows = {tim_e1: [(marks[tim_e1][0] + 2 * FC, marks[tim_e1][1])]}
+    check_windows(h, sources, active, windows, data_windows, "LO")
+    dut._log.info("PLM (label 100), UNEQ and J2 TIM with its AIS enable and SNCP TIM fail each gave all-ones "
+                  "on their own E1 only, and J2 TIM without them kept the data")
 
 
 async def wait_lo(dut, host, table, pos, bit, state, limit_frames, step=1):

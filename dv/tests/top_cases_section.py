@@ -313,6 +313,9 @@ async def k_and_s1(dut):
                                                      | regs.LINE_MS_RDI | LINE_B2_EXC | LINE_B2_DEG
                                                      | LINE_J0_CHANGE)]
     assert not others, f"unexpected line events {[(r['frame'], hex(r['events'])) for r in others]}"
+    b2_edges = [(r["frame"], hex(r["events"] & (LINE_B2_EXC | LINE_B2_DEG))) for r in record
+                if r["events"] & (LINE_B2_EXC | LINE_B2_DEG)]
+    dut._log.info(f"B2 excessive and degraded events around the MS-AIS frames: {b2_edges}")
     for r in record:
         if r["events"] & LINE_K_CHANGE:
             assert r["irq"] == 1, f"frame {r['frame']}: K1/K2 change enabled but irq low"

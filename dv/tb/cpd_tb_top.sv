@@ -394,7 +394,7 @@ module cpd_tb_top
   else $error("dccr west dropped a byte before ready");
 
   // cover points of the test plan, read back from the coverage data files
-  logic lines_in_frame;
+  logic [1:0] in_frame_last = '0;
   logic [2:0] framer_offset;
   logic framer_declare;
   logic [N-1:0] ndf_slots = '0;
@@ -408,7 +408,6 @@ module cpd_tb_top
   logic [2:0] resets_last = '0;
   logic [2:0] resets_fell;
 
-  assign lines_in_frame = !u_dut.rx_oof[0] && !u_dut.rx_oof[1];
   assign framer_offset  = u_dut.g_line[0].u_rx_framer.declare_offset;
   assign framer_declare = u_dut.g_line[0].u_rx_framer.declare;
 
@@ -430,12 +429,13 @@ module cpd_tb_top
     else if (u_dut.xc_a_beat.pl && u_dut.xc_a_beat.side.mf_valid) msp_pending <= 1'b0;
   end
 
-  // transmit cycles since each reset input rose, saturating
+  // reset inputs and line state on the transmit clock
   always @(posedge tx_clk) begin
     since_tx_release   <= !tx_rst_n ? '0 : since_tx_release + 2'(since_tx_release != '1);
     since_rx_w_release <= !rx_w_rst_n ? '0 : since_rx_w_release + 2'(since_rx_w_release != '1);
     since_rx_e_release <= !rx_e_rst_n ? '0 : since_rx_e_release + 2'(since_rx_e_release != '1);
     resets_last        <= {rx_e_rst_n, rx_w_rst_n, tx_rst_n};
+    in_frame_last      <= {!u_dut.rx_oof[1], !u_dut.rx_oof[0]};
   end
 
   assign resets_fell = resets_last & ~{rx_e_rst_n, rx_w_rst_n, tx_rst_n};
@@ -464,9 +464,11 @@ module cpd_tb_top
   cp_au4_inc_after_ndf :
   cover property (@(posedge rx_w_clk) |(u_dut.rx_ptr_inc[0] & ndf_slots) &&
                   cycle - ndf_cycle > 64'(FB) / 2 && cycle - ndf_cycle < 64'(FB) * 3 / 2);
+  // A TU-12 adjustment sent in the same received frame as an AU-4 adjustment takes effect in the lane
+  // about five frames later, at the next TU-12 multiframe.
   cp_au4_and_tu12_adjust :
   cover property (@(posedge tx_clk) u_dut.vc12_a.valid && (u_dut.vc12_a.inc || u_dut.vc12_a.dec) &&
-                  au4_adjust_seen && cycle - au4_adjust_cycle < 64'(FB) * 4);
+                  au4_adjust_seen && cycle - au4_adjust_cycle < 64'(FB) * 6);
   cp_h4_sequence_error :
   cover property (@(posedge tx_clk) (u_dut.g_line[0].u_ho_pohmon.poh_h4 && u_dut.g_line[0].u_ho_pohmon.h4_err) ||
                   (u_dut.g_line[1].u_ho_pohmon.poh_h4 && u_dut.g_line[1].u_ho_pohmon.h4_err));
@@ -479,15 +481,16 @@ module cpd_tb_top
   cover property (@(posedge tx_clk) por_done && u_dut.sncp_switch);
 
   // resets alone in traffic, and an access right after each
+  // A receive reset clears its framer at once, so the in-frame state is taken from the cycle before.
   cp_reset_tx_alone :
   cover property (@(posedge tx_clk) por_done && resets_fell == 3'b001 && rx_w_rst_n && rx_e_rst_n &&
-                  lines_in_frame);
+                  in_frame_last == 2'b11);
   cp_reset_rx_west_alone :
   cover property (@(posedge tx_clk) por_done && resets_fell == 3'b010 && tx_rst_n && rx_e_rst_n &&
-                  !u_dut.rx_oof[0]);
+                  in_frame_last[0]);
   cp_reset_rx_east_alone :
   cover property (@(posedge tx_clk) por_done && resets_fell == 3'b100 && tx_rst_n && rx_w_rst_n &&
-                  !u_dut.rx_oof[1]);
+                  in_frame_last[1]);
   cp_access_after_tx_reset :
   cover property (@(posedge tx_clk) por_done && psel && !penable && since_tx_release inside {2'd1, 2'd2});
   cp_access_after_rx_west_reset :

@@ -158,4 +158,9 @@ module cpd_hopp_tb
     end
   end
 
+`ifndef SYNTHESIS
+  cp_slip_hopp :
+  cover property (@(posedge tx_clk) tx_rst_n && |slip);
+`endif
+
 endmodule

@@ -215,4 +215,9 @@ module tb_desync
     end
   end
 
+`ifndef SYNTHESIS
+  cp_slip_desync :
+  cover property (@(posedge clk) rst_n && slip);
+`endif
+
 endmodule

@@ -1,0 +1,243 @@
+"""The formal harnesses of syn/formal run in Verilator, so their concurrent assertions see real traffic."""
+
+import random
+import sys
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parent))
+
+FORMAL = HERE.parent.parent / "syn" / "formal"
+J2_WORDS = 4 * 63
+TBL_J2_TX = 2
+TBL_MAPPER = 11
+
+
+async def reset_pulses(rst, clk, count, rng, low_ns=(3, 80), gap_cycles=(150, 400)):
+    """Asynchronous reset pulses at random instants, some shorter than a clock period.
+
+    Edges fall on whole nanoseconds or on the 10.37 ns grid, so an odd picosecond count keeps the release
+    off every clock edge and the sampled value is never a race.
+    """
+    for _ in range(count):
+        await ClockCycles(clk, rng.randint(*gap_cycles))
+        await Timer(rng.randint(1, 9) * 1000 + 1, unit="ps")
+        rst.value = 0
+        await Timer(rng.randint(*low_ns) * 1000 + 2 * rng.randint(1, 200), unit="ps")
+        rst.value = 1
+
+
+async def power_on(rst):
+    """A falling reset edge before the first clock edge, whatever value the reset started from."""
+    rst.value = 1
+    await Timer(500, unit="ps")
+    rst.value = 0
+    await Timer(500, unit="ps")
+
+
+async def count_rises(signal, clk, box):
+    last = 0
+    while True:
+        await RisingEdge(clk)
+        now = int(signal.value)
+        if now and not last:
+            box[0] += 1
+        last = now
+
+
+@cocotb.test()
+async def rst_sync(dut):
+    rng = random.Random(11)
+    dut.clk.value = 0
+    await power_on(dut.rst_in_n)
+    Clock(dut.clk, 10, unit="ns").start()
+    await Timer(24_503, unit="ps")
+    dut.rst_in_n.value = 1
+    releases = [0]
+    cocotb.start_soon(count_rises(dut.rst_out_n, dut.clk, releases))
+    await reset_pulses(dut.rst_in_n, dut.clk, 60, rng, low_ns=(1, 40), gap_cycles=(3, 30))
+    await ClockCycles(dut.clk, 10)
+    assert releases[0] >= 40, f"only {releases[0]} releases seen"
+
+
+async def fifo_writer(dut, rng, load):
+    while True:
+        await FallingEdge(dut.wclk)
+        dut.wvalid_i.value = int(rng.random() < load[0])
+        dut.wdata_i.value = rng.getrandbits(len(dut.wdata_i))
+        dut.pick_i.value = int(rng.random() < 0.03)
+
+
+async def fifo_reader(dut, rng, load):
+    while True:
+        await FallingEdge(dut.rclk)
+        dut.rready_i.value = int(rng.random() < load[1])
+
+
+@cocotb.test()
+async def async_fifo(dut):
+    rng = random.Random(23)
+    for name in ("wvalid_i", "wdata_i", "rready_i", "pick_i"):
+        getattr(dut, name).value = 0
+    dut.wclk.value = 0
+    dut.rclk.value = 0
+    await power_on(dut.rst_in_n)
+    Clock(dut.wclk, 10.0, unit="ns").start()
+    Clock(dut.rclk, 10.37, unit="ns").start()
+    await Timer(39_503, unit="ps")
+    dut.rst_in_n.value = 1
+
+    delivered = [0]
+    cocotb.start_soon(count_rises(dut.delivered, dut.rclk, delivered))
+    load = [0.5, 0.5]
+    cocotb.start_soon(fifo_writer(dut, rng, load))
+    cocotb.start_soon(fifo_reader(dut, rng, load))
+
+    # fast writer, slow reader, then the other way round, each with resets in mid-traffic
+    full = 0
+    for wload, rload in ((0.9, 0.3), (0.3, 0.9), (0.7, 0.7), (1.0, 1.0)):
+        load[0], load[1] = wload, rload
+        for _ in range(600):
+            await RisingEdge(dut.wclk)
+            if int(dut.wrst_n.value) and not int(dut.wready.value):
+                full += 1
+        await reset_pulses(dut.rst_in_n, dut.wclk, 4, rng)
+    dut._log.info("tracked words %d, full cycles %d", delivered[0], full)
+    assert delivered[0] >= 12, f"only {delivered[0]} tracked words delivered"
+    assert full > 0, "the FIFO never filled"
+
+
+@cocotb.test()
+async def gray_sync(dut):
+    rng = random.Random(37)
+    dut.step_i.value = 0
+    dut.src_clk.value = 0
+    dut.dst_clk.value = 0
+    await power_on(dut.rst_in_n)
+    Clock(dut.src_clk, 10.0, unit="ns").start()
+    Clock(dut.dst_clk, 13.7, unit="ns").start()
+    await Timer(39_503, unit="ps")
+    dut.rst_in_n.value = 1
+
+    rested = [0]
+    cocotb.start_soon(count_rises(dut.rested, dut.dst_clk, rested))
+    for rate in (1.0, 0.5, 0.05, 0.9, 0.2):
+        for _ in range(500):
+            await FallingEdge(dut.src_clk)
+            dut.step_i.value = int(rng.random() < rate)
+        await reset_pulses(dut.rst_in_n, dut.src_clk, 1, rng, gap_cycles=(5, 50))
+    assert rested[0] >= 20, f"destination settled only {rested[0]} times"
+
+
+def reg_req(valid, write, tbl, index, wdata):
+    return (valid << 53) | (write << 52) | (tbl << 48) | (index << 32) | wdata
+
+
+async def host(dut, rng, stats):
+    """Table accesses held until ready, as the host port holds them."""
+    while True:
+        await ClockCycles(dut.clk, rng.randint(0, 6))
+        await FallingEdge(dut.clk)
+        if not int(dut.rst_n.value):
+            continue
+        tbl = rng.choice([TBL_J2_TX] * 6 + [TBL_MAPPER, 5])
+        index = rng.randrange(J2_WORDS + 8)
+        dut.reg_req_i.value = reg_req(1, rng.randint(0, 1), tbl, index, rng.getrandbits(32))
+        while True:
+            await RisingEdge(dut.clk)
+            await FallingEdge(dut.clk)
+            if not int(dut.rst_n.value):
+                break
+            rsp = int(dut.reg_rsp.value)
+            if (rsp >> 33) & 1:
+                stats["done"] += 1
+                stats["refused"] += (rsp >> 32) & 1
+                await FallingEdge(dut.clk)
+                break
+        dut.reg_req_i.value = 0
+
+
+async def reader(dut, rng):
+    """Builder reads and frame starts; one frame is 2,430 cycles in the small build."""
+    cycle = 0
+    while True:
+        await FallingEdge(dut.clk)
+        cycle += 1
+        dut.j2_fs_i.value = int(cycle % 2430 == 0)
+        dut.j2_rd_en_i.value = int(rng.random() < 0.3)
+        dut.j2_rd_addr_i.value = rng.randrange(J2_WORDS)
+        dut.sts_we_i.value = int(rng.random() < 0.1)
+        dut.sts_addr_i.value = rng.randrange(63)
+        dut.sts_wdata_i.value = rng.getrandbits(9)
+
+
+@cocotb.test()
+async def mapper_tables(dut):
+    rng = random.Random(41)
+    for name in ("init_done_i", "init_addr_i", "commit_i", "reg_req_i", "j2_rd_en_i", "j2_rd_addr_i",
+                 "j2_fs_i", "sts_we_i", "sts_addr_i", "sts_wdata_i"):
+        getattr(dut, name).value = 0
+    dut.clk.value = 0
+    await power_on(dut.rst_n)
+    Clock(dut.clk, 10, unit="ns").start()
+    await Timer(24_503, unit="ps")
+    dut.rst_n.value = 1
+    await ClockCycles(dut.clk, 20)
+    dut.init_done_i.value = 1
+
+    stats = {"done": 0, "refused": 0}
+    copies = [0]
+    cocotb.start_soon(count_rises(dut.tail, dut.clk, copies))
+    cocotb.start_soon(host(dut, rng, stats))
+    cocotb.start_soon(reader(dut, rng))
+
+    # commits at random points of the frame, a reset in mid-copy, and commits back to back
+    for round_index in range(8):
+        await ClockCycles(dut.clk, rng.randint(500, 3000))
+        await FallingEdge(dut.clk)
+        dut.commit_i.value = 1
+        await FallingEdge(dut.clk)
+        dut.commit_i.value = 0
+        if round_index == 4:
+            await ClockCycles(dut.clk, 2430 + 50)
+            dut.rst_n.value = 0
+            await Timer(13_003, unit="ps")
+            dut.rst_n.value = 1
+        if round_index == 6:
+            await ClockCycles(dut.clk, 2)
+            await FallingEdge(dut.clk)
+            dut.commit_i.value = 1
+            await FallingEdge(dut.clk)
+            dut.commit_i.value = 0
+    await ClockCycles(dut.clk, 2 * 2430 + 1000)
+    dut._log.info("copy-backs %d, host accesses %s", copies[0], stats)
+    assert copies[0] >= 5, f"only {copies[0]} copy-backs completed"
+    assert stats["done"] >= 200 and stats["refused"] > 0, f"host accesses {stats}"
+
+
+def run(toplevel, sources, testcase, seed):
+    import cpd_sim
+
+    cpd_sim.run(toplevel, cpd_sim.rtl_files(*sources) + [FORMAL / f"{toplevel}.sv"], "test_formal_harness",
+                toplevel, n=1, seed=seed, testcase=[testcase], test_dir=HERE,
+                extra_env={"PYTHONPATH": f"{HERE}:{HERE.parent}"})
+
+
+def test_rst_sync_harness():
+    run("cpd_fv_rst_sync", (), "rst_sync", 501)
+
+
+def test_async_fifo_harness():
+    run("cpd_fv_async_fifo", (), "async_fifo", 502)
+
+
+def test_gray_sync_harness():
+    run("cpd_fv_gray_sync", (), "gray_sync", 503)
+
+
+def test_mapper_tables_harness():
+    run("cpd_fv_mapper_tables", ("mapper/cpd_mapper_tables.sv",), "mapper_tables", 504)

@@ -1,0 +1,24 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: timeout 900
+cover: mode cover
+cover: depth 40
+multiclock on
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+read_slang -D FORMAL --top cpd_fv_async_fifo cpd_rst_sync.sv cpd_gray_sync.sv cpd_async_fifo.sv cpd_fv_async_fifo.sv
+prep -top cpd_fv_async_fifo
+
+[files]
+../../rtl/common/cpd_rst_sync.sv
+../../rtl/common/cpd_gray_sync.sv
+../../rtl/common/cpd_async_fifo.sv
+cpd_fv_async_fifo.sv

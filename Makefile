@@ -48,5 +48,17 @@ coverage:
 mutants:
 	$(PYTHON) dv/mutants/run.py --jobs $(JOBS)
 
+# sby exits non-zero on a failed, undecided or timed-out task, and any such task fails the target
+.PHONY: formal
+formal:
+	@mkdir -p build/formal; failed=0; cd syn/formal; \
+	echo "formal: prove tasks are unbounded proofs (abc pdr), cover tasks are bounded by the depth in each .sby"; \
+	for f in *.sby; do \
+	  name=$${f%.sby}; start=$$(date +%s); \
+	  if sby -f --prefix ../../build/formal/$$name $$f > ../../build/formal/$$name.log 2>&1; then result=passed; else result=FAILED; failed=1; fi; \
+	  grep -E "summary: engine_[0-9]+ \(.*\) returned|summary: +(failed|reached)|DONE" ../../build/formal/$$name.log | sed 's/^SBY [0-9:]* //'; \
+	  echo "formal: $$name $$result in $$(( $$(date +%s) - start )) s"; \
+	done; exit $$failed
+
 format:
 	verible-verilog-format --inplace $$(find rtl dv -name '*.sv')

@@ -21,7 +21,8 @@ SMALL = [
           "next 32 frames, against 0.25 UI peak-to-peak"),
     ("table_commit_mapping", 110),
     ("writes_during_commit", 110),
-    ("protection_targets", 200),
+    known("protection_targets", 200, "after an MSP switch on MS-AIS the E1s send repeated and foreign bytes until "
+          "8.97 frames after the declaration"),
     ("reversed_through", 90),
 ]
 

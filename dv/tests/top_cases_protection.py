@@ -208,11 +208,15 @@ def resume_delay(cycles, runs, instant, horizon=20):
 def clean_resume(cycles, runs, stray, instant, until):
     """Frames from the instant until the egress is clean for good, and the number of bad points before that.
 
-    Bad points are bytes found nowhere in the source and runs that repeat bits already sent. The E1 is clean
-    from the first run after the last bad point. None when it never is before the end of the window.
+    Bad points are bytes found nowhere in the source and runs that repeat bits already sent. One backward
+    jump alone is the differential delay of the two sources and is allowed. Otherwise the E1 is clean from the
+    first run after the last bad point. None when it never is before the end of the window.
     """
-    bad = [cycles[i] for i in stray if instant < cycles[i] < until]
-    bad += [cycles[b[0]] for a, b in zip(runs, runs[1:]) if instant < cycles[b[0]] < until and b[2] < a[2] + a[3]]
+    foreign = [cycles[i] for i in stray if instant < cycles[i] < until]
+    repeats = [cycles[b[0]] for a, b in zip(runs, runs[1:]) if instant < cycles[b[0]] < until and b[2] < a[2] + a[3]]
+    if not foreign and len(repeats) == 1:
+        return (repeats[0] - instant) / FC, 0
+    bad = foreign + repeats
     last = max(bad, default=instant)
     later = [r for r in runs if last < cycles[r[0]] < until]
     if later:

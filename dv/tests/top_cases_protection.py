@@ -213,7 +213,8 @@ def clean_resume(cycles, runs, stray, instant, until):
     first run after the last bad point. None when it never is before the end of the window.
     """
     foreign = [cycles[i] for i in stray if instant < cycles[i] < until]
-    repeats = [cycles[b[0]] for a, b in zip(runs, runs[1:]) if instant < cycles[b[0]] < until and b[2] < a[2] + a[3]]
+    repeats = [cycles[b[0]] for a, b in zip(runs, runs[1:])
+               if instant < cycles[b[0]] < until and b[2] < a[2] + a[3]]
     if not foreign and len(repeats) == 1:
         return (repeats[0] - instant) / FC, 0
     bad = foreign + repeats
@@ -242,14 +243,19 @@ def neighbours_of(e, sources):
 
 
 def stray_owner(data, stray, sources, e):
-    """Name a neighbour E1 whose bits show up among the stray bytes, if any."""
-    if len(stray) < 8:
-        return None
-    probe = np.unpackbits(np.asarray(data, np.uint8)[stray[:8]])
-    for other in neighbours_of(e, sources):
-        result = match_stream(probe, sources[other], 1 << 20)
-        if result is not None and result[1] >= 0 and result[3] is None:
-            return other
+    """Name a neighbour E1 whose bits show up in 8 or more consecutive stray bytes, if any."""
+    groups = []
+    for i in stray:
+        if groups and i == groups[-1][-1] + 1:
+            groups[-1].append(i)
+        else:
+            groups.append([i])
+    for group in (g for g in groups if len(g) >= 8):
+        probe = np.unpackbits(np.asarray(data, np.uint8)[group])
+        for other in neighbours_of(e, sources):
+            result = match_stream(probe, sources[other], 1 << 20)
+            if result is not None and result[1] >= 0 and result[2] >= 64:
+                return other
     return None
 
 

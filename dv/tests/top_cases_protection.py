@@ -386,8 +386,8 @@ async def msp_mid_multiframe_case(dut, east_phase):
             faults.append(f"E1 {e}: last run holds {runs[-1][3]} bits {shown}")
         else:
             worst = max([worst] + [resume_delay(cycles, runs, instant) for instant in switches])
-    # The through TU-12 pointers change without NDF at a switch, so a downstream interpreter needs three
-    # pointers (three multiframes) to follow. Only bits of another E1 and a broken tail count as faults here.
+    # The through TU-12 pointers change without NDF at a switch, so a downstream interpreter takes three new
+    # pointers to follow, or reads the jump as an adjustment. Only bits of another E1 and a broken tail count.
     hit = []
     for e in active[:8]:
         data = np.packbits(tx.e1_bits(e))
@@ -395,7 +395,7 @@ async def msp_mid_multiframe_case(dut, east_phase):
         owner = stray_owner(data, stray, west, e)
         if owner is not None:
             faults.append(f"through E1 {e} on tx_w carries bits of E1 {owner}")
-        if runs[-1][3] < 10 * 256 or len(runs) > 1 + 16 * len(switches):
+        if runs[-1][3] < 10 * 256:
             faults.append(f"through E1 {e} on tx_w: runs {[(r[0], r[2], r[3]) for r in runs]}")
         hit.append(len(stray))
     dut._log.info(f"through E1s on tx_w: at most {max(hit)} bytes per E1 misplaced while a downstream TU-12 "

@@ -131,7 +131,7 @@ module cpd_fv_async_fifo #(
     if (delivered) assert (picked);
   end
 
-  // internal invariants, which make the pointer crossings inductive
+  // internal invariants, proved as well, which let pdr finish in about a minute
   localparam int unsigned PTR_W = DEPTH_LOG2 + 1;
 
   function automatic logic [PTR_W-1:0] to_bin(logic [PTR_W-1:0] gray);

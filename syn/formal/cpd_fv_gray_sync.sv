@@ -40,8 +40,8 @@ module cpd_fv_gray_sync #(
       .dst_bin_o(dest)
   );
 
-  // The source counts up by one and stays less than a lap ahead of the destination, as a FIFO
-  // pointer does, so that "forward" is well defined modulo 2^WIDTH.
+  // the source counts up by one and stays less than a lap ahead of the destination, as a FIFO
+  // pointer does, so that "forward" is well defined modulo 2^WIDTH
   assign advance = step_i && (WIDTH'(source - dest_q) < LEAD_MAX);
 
   always_ff @(posedge src_clk or negedge src_rst_n) begin
@@ -63,8 +63,8 @@ module cpd_fv_gray_sync #(
     end
   end
 
-  // Destination edges in a row that sampled the source register at rest on the same value. The
-  // source cannot lap back to a value within one destination clock, so the value tells runs apart.
+  // destination edges in a row that sampled the source register at rest on one value; the source
+  // cannot lap back to a value within one destination clock, so the value tells runs apart
   logic             quiet;
   logic             rested;
   logic [      1:0] settled;

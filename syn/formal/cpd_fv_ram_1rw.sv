@@ -1,5 +1,3 @@
-// Contents-free stand-in for the single-port RAM: read data is left undriven, so the proof treats it as
-// a free input. Only control is checked through it.
 module cpd_ram_1rw #(
     parameter int unsigned WIDTH  = 8,
     parameter int unsigned DEPTH  = 64,
@@ -13,6 +11,7 @@ module cpd_ram_1rw #(
     output logic [ WIDTH-1:0] rdata_o
 );
 
+  // read data is left undriven, so the proof treats it as a free input
   always_comb begin
     if (en_i) assert (int'(addr_i) < int'(DEPTH));
   end

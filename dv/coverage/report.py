@@ -155,6 +155,9 @@ def main():
     runs = sorted(args.build.glob("**/coverage_*.dat"))
     if not runs:
         raise CannotRun(f"no coverage data under {args.build}")
+    for run in runs:
+        if not parse_points(run):
+            raise CannotRun(f"{run} holds no coverage points")
     merged = args.build / "merged.dat"
     for command in (["verilator_coverage", "--write", str(merged)] + [str(r) for r in runs],
                     ["verilator_coverage", "--write-info", str(args.build / "merged.info"), str(merged)]):

@@ -161,7 +161,9 @@ issuing beats. The first V1/V2 pair that follows, with SS = 10, p below 140 and 
 1001 or 0110, puts the position into NORM at once with the ``ndf`` mark, from whatever state it was in. Any
 other pointer word disarms fast acquisition, and the position then waits for a normal pointer that matches,
 an NDF or three equal pointers. An E1 behind a renewed slot therefore resumes at the second V2 after the
-change at the latest, which is within six frames.
+change at the latest, which is within six frames. While a position waits for that pointer it reports TU-AIS
+in its status, so the SNCP selector sees the silent gap as a signal fail and the desynchronizer refills the
+store before the E1 carries data again.
 
 Path monitor
 ------------

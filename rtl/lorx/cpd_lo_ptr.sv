@@ -432,7 +432,9 @@ module cpd_lo_ptr
       out_ndf_o      <= emit_ndf;
       out_ptr_o      <= nxt.ptr;
       out_state_o    <= nxt.state;
-      out_ais_o      <= (nxt.state == TU_AIS) | proc_ais;
+      // a position waiting for its first pointer after a source change reports TU-AIS, so the selector
+      // and the desynchronizer treat the silent gap as a defect and never replay old store contents
+      out_ais_o      <= (nxt.state == TU_AIS) | proc_ais | nxt.hold;
       out_lop_o      <= (nxt.state == TU_LOP) & ~proc_ais;
       out_j2_o       <= proc_valid & j2_byte;
       out_j2_idx_o   <= nxt.j2_idx;

@@ -364,6 +364,7 @@ async def msp_selector(dut):
             await ClockCycles(dut.clk, 2)
             await ReadOnly()
             assert dut.msp_east.value == 0, "selection during reset"
+            assert dut.msp_switch.value == 0, "switch pulse during reset"
             await RisingEdge(dut.clk)
             dut.rst_n.value = 1
             # the timing restarts on a frame start, which the selector takes at the first edge

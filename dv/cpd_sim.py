@@ -1,6 +1,7 @@
 """Build and run helpers shared by every cocotb test."""
 
 import os
+import re
 from pathlib import Path
 
 from cocotb_tools.runner import get_results, get_runner
@@ -26,6 +27,8 @@ if COVERAGE:
 
 def coverage_plusargs(build_dir, run_name):
     """Coverage data file of one simulation run, in its build folder; nothing outside a coverage run."""
+    # verilator_coverage strips quotes from its file arguments, and a list of test cases puts them in the name
+    run_name = re.sub(r"[^A-Za-z0-9_.-]+", "_", str(run_name))
     return [f"+verilator+coverage+file+{build_dir}/{run_name}.dat"] if COVERAGE else []
 
 

@@ -161,6 +161,20 @@ module cpd_hopp_tb
 `ifndef SYNTHESIS
   cp_slip_hopp :
   cover property (@(posedge tx_clk) tx_rst_n && |slip);
+
+  // fill mode leaves for hunt once the fill reaches the centre of 32, a fill above 40 restarts it
+  logic fill_visit;
+
+  assign fill_visit = u_hopp.u_tx.st.mode == 2'd1 && u_hopp.u_tx.ok && !u_hopp.u_tx.grouped;
+
+  a_fill_reaches_centre :
+  assert property (@(posedge tx_clk) disable iff (!tx_rst_n)
+    fill_visit && u_hopp.u_tx.fill0 >= 7'd32 && u_hopp.u_tx.fill0 <= 7'd40 |-> u_hopp.u_tx.nx.mode == 2'd2);
+  a_fill_below_centre :
+  assert property (@(posedge tx_clk) disable iff (!tx_rst_n)
+    fill_visit && u_hopp.u_tx.fill0 < 7'd32 |-> u_hopp.u_tx.nx.mode == 2'd1);
+  cp_fill_at_centre :
+  cover property (@(posedge tx_clk) tx_rst_n && fill_visit && u_hopp.u_tx.fill0 == 7'd32);
 `endif
 
 endmodule

@@ -120,4 +120,9 @@ module cpd_mapper_tb
     sncp_sel.sel_b = sel_b[sel_e1_q];
   end
 
+`ifndef SYNTHESIS
+  cp_slip_mapper :
+  cover property (@(posedge clk) rst_n && slip);
+`endif
+
 endmodule

@@ -53,7 +53,7 @@ Ports
    * - ``slip_o``
      - out
      - logic
-     - One-cycle pulse for every re-centre after a store under- or overflow
+     - One-cycle pulse for every store under- or overflow
 
 ``trib_slot_o`` is ``sel_i.e1`` delayed by 13 cycles, so it advances by one every cycle.
 
@@ -259,23 +259,28 @@ ahead of the entry's ``frame``. A copy in defect sends no beats, so its entry ag
 trusted before the destuffer has restarted on the first beat after the defect.
 
 A re-centre sets ``I = (W_y >> 3) - 13``, ``acc = 0``, ``seen = adj_y``, ``acq = acq_frames``, ``ais = 0``,
-``lane = y`` and ``pos = pos_y``. It is allowed only when ``since_y`` >= 13. Where a step below asks for a
-re-centre that is not allowed, it sets ``ais = 1``, ``lane = y`` and ``pos = pos_y`` instead.
+``lane = y`` and ``pos = pos_y``. It is allowed only when ``since_y`` >= 13 and at least 13 bytes have not
+been read, that is ``((W_y >> 3) - I) mod 2^13``, taken as a signed number, is 13 or more. Where a step below
+asks for a re-centre that is not allowed, it sets ``ais = 1``, ``lane = y`` and ``pos = pos_y`` instead and
+keeps ``I``. A store that runs dry therefore sends all-ones until 13 bytes that never left have arrived, and
+no re-centre replays a byte already sent. The second condition also covers the first frames of a silent copy,
+whose ``since`` is still trusted although it writes nothing.
 
 Steps of one visit
 ~~~~~~~~~~~~~~~~~~
 
 1. Path start. If ``run`` = 0, then ``T = (t + 511) << 24``, ``P = P_NOM``, ``acc = 0``, ``run = 1``,
-   ``ais = 1``, ``lane = y`` and ``pos = pos_y``. If ``run`` = 1 and ``pos`` differs from the position that
-   ``sel_i`` now gives for copy ``lane``, the path has been reconfigured, and the same is done except that
-   ``T`` is kept.
-2. Squelch. If ``sel_i.squelch`` = 1, then ``ais = 1``, ``lane = y`` and ``pos = pos_y``.
+   ``ais = 1``, ``lane = y``, ``pos = pos_y`` and ``I = (W_y >> 3) - 13``. If ``run`` = 1 and ``pos``
+   differs from the position that ``sel_i`` now gives for copy ``lane``, the path has been reconfigured, and
+   the same is done except that ``T`` is kept.
+2. Squelch. If ``sel_i.squelch`` = 1, then ``ais = 1``, ``lane = y``, ``pos = pos_y`` and ``I = W_y >> 3``.
+   Every byte written before the squelch thus counts as sent, so the exit waits for 13 bytes written after it.
 3. AIS exit. Otherwise, if ``ais`` = 1, a re-centre is asked for.
 4. Hand-over. Otherwise, if ``y`` differs from ``lane``, let ``D = ((16 W_y - R_y) - (16 W_x - R_x)) mod
    2^20``, ``k = (D + 64) >> 7``, ``Iy = (I + k) mod 2^13``, ``r = D - 128 k`` (between -64 and 63) and
    ``avail = ((W_y >> 3) - Iy) mod 2^13``. If ``avail`` lies between 2 and 24 and is at most ``since_y``,
    then ``I = Iy``, ``acc = sat(acc + 256 r)``, ``seen = adj_y``, ``lane = y`` and ``pos = pos_y``. Otherwise
-   ``ais = 1``, ``lane = y`` and ``pos = pos_y``.
+   ``ais = 1``, ``lane = y``, ``pos = pos_y`` and ``I = (W_y >> 3) - 13``.
 
 If ``ais`` = 1 after these steps, the visit is an AIS visit: ``seen = adj_y``, ``acc = 0``, ``Pe = P_NOM`` and
 it continues at step 11 with the byte 0xFF. Otherwise it is a data visit:

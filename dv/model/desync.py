@@ -163,7 +163,7 @@ class EgressLoop:
         s = self.nco
         s.lane = y
         s.pos = pos_y
-        if pub.since >= CENTRE_BYTES:
+        if pub.since >= CENTRE_BYTES and signed((pub.W >> 3) - s.I, 13) >= CENTRE_BYTES:
             s.I = ((pub.W >> 3) - CENTRE_BYTES) & 0x1FFF
             s.acc = 0
             s.seen = pub.adj
@@ -191,18 +191,21 @@ class EgressLoop:
             s.ais = 1
             s.lane = y
             s.pos = pos_y
+            s.I = ((pub_y.W >> 3) - CENTRE_BYTES) & 0x1FFF
         elif s.pos != (pos_b if s.lane else pos_a):
             s.P = P_NOM
             s.acc = 0
             s.ais = 1
             s.lane = y
             s.pos = pos_y
+            s.I = ((pub_y.W >> 3) - CENTRE_BYTES) & 0x1FFF
 
         # squelch, AIS exit, hand-over
         if squelch:
             s.ais = 1
             s.lane = y
             s.pos = pos_y
+            s.I = (pub_y.W >> 3) & 0x1FFF
         elif s.ais:
             self._recentre(y, pos_y, pub_y)
         elif y != s.lane:
@@ -219,6 +222,7 @@ class EgressLoop:
                 s.seen = pub_y.adj
             else:
                 s.ais = 1
+                s.I = ((pub_y.W >> 3) - CENTRE_BYTES) & 0x1FFF
 
         # credit and slip
         data_visit = not s.ais

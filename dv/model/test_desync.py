@@ -132,3 +132,25 @@ def test_leak_absorbs_one_adjustment(pointer, event):
     assert step <= 0.125
     assert absorbed <= 64
     assert 6.0 <= abs(shift) / 16 <= 9.0
+
+
+def test_dry_store_sends_all_ones_and_never_replays():
+    loop = EgressLoop(DesyncConfig())
+    store = np.arange(32, dtype=np.uint8)
+    sent = []
+    all_ones = 0
+    written_bits = 8 * 21
+    t = 1000
+    for visit in range(600):
+        # the copy stops writing for 100 visits without a defect
+        if not 200 <= visit < 300:
+            written_bits += 106 * 8 // 128
+        pub = Published(W=written_bits, since=63)
+        issued = loop.visit(t & 0xFFFF, 0, 0, 5, 5, 0, 0, pub, Published(), [store, store])
+        if issued is not None and loop.nco.ais:
+            all_ones += 1
+        elif issued is not None:
+            sent.append(loop.nco.I - 1)
+        t += 106
+    assert loop.nco.slips >= 1 and all_ones > 13
+    assert all(later > earlier for earlier, later in zip(sent, sent[1:]))

@@ -12,7 +12,7 @@ def known(case, frames, reason):
 SMALL = [
     known("msp_mid_multiframe", 180, REPEATS + ", and with the east H4 phase two frames off the E1s go all-ones "
           "from 16 frames after the first switch until 16 frames after the second"),
-    known("msp_mid_multiframe_in_phase", 180, REPEATS),
+    ("msp_mid_multiframe_in_phase", 180),
     ("msp_on_lof", 140),
     ("rei_across_msp", 130),
     ("rei_across_sncp", 150),

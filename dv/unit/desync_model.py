@@ -132,7 +132,7 @@ class Egress:
         fbit_now = frame_now & 1
 
         def recentre():
-            if py["since"] < CENTRE_BYTES:
+            if py["since"] < CENTRE_BYTES or signed((py["W"] >> 3) - st["I"], 13) < CENTRE_BYTES:
                 st.update(ais=1, lane=y, pos=pos_y)
                 return False
             st.update(I=((py["W"] >> 3) - CENTRE_BYTES) & 0x1FFF, acc=0, seen=py["adj"],
@@ -141,12 +141,12 @@ class Egress:
 
         if not st["run"]:
             st.update(T=((t + EGRESS_LEAD - 1) & 0xFFFF) << 24, P=P_NOM, acc=0, run=1, ais=1, lane=y,
-                      pos=pos_y, I=0, seen=0, acq=0, fbit=0, lbit=0)
+                      pos=pos_y, I=((py["W"] >> 3) - CENTRE_BYTES) & 0x1FFF, seen=0, acq=0, fbit=0, lbit=0)
         elif st["pos"] != (pos_b if st["lane"] else pos_a):
-            st.update(P=P_NOM, acc=0, ais=1, lane=y, pos=pos_y)
+            st.update(P=P_NOM, acc=0, ais=1, lane=y, pos=pos_y, I=((py["W"] >> 3) - CENTRE_BYTES) & 0x1FFF)
         slip = False
         if squelch:
-            st.update(ais=1, lane=y, pos=pos_y)
+            st.update(ais=1, lane=y, pos=pos_y, I=(py["W"] >> 3) & 0x1FFF)
         elif st["ais"]:
             recentre()
         elif y != st["lane"]:
@@ -160,7 +160,7 @@ class Egress:
             if AVAIL_MIN <= avail <= AVAIL_MAX and avail <= py["since"]:
                 st.update(I=iy, acc=sat_acc(st["acc"] + 256 * r), seen=py["adj"], lane=y, pos=pos_y)
             else:
-                st.update(ais=1, lane=y, pos=pos_y)
+                st.update(ais=1, lane=y, pos=pos_y, I=((py["W"] >> 3) - CENTRE_BYTES) & 0x1FFF)
         data_visit = not st["ais"]
         if data_visit:
             d = (py["adj"] - st["seen"]) & 0xFF

@@ -185,6 +185,7 @@ module cpd_desync_egress
     start_w = !nco_rdata.run || (nco_rdata.pos != pos_x_w);
     st1_w = nco_rdata;
     if (start_w) begin
+      st1_w.rd   = rd_t'(py_w.wbits[15:3]) - rd_t'(CENTRE_BYTES);
       st1_w.p    = P_NOM;
       st1_w.acc  = '0;
       st1_w.run  = 1'b1;
@@ -193,7 +194,6 @@ module cpd_desync_egress
       st1_w.pos  = pos_y_w;
     end
     if (!nco_rdata.run) begin
-      st1_w.rd   = '0;
       st1_w.seen = '0;
       st1_w.acq  = '0;
       st1_w.fbit = 1'b0;
@@ -225,6 +225,7 @@ module cpd_desync_egress
   logic signed [ 7:0] resid_q;
   rd_t                rd_ho_q;
   rd_t                rd_rc_q;
+  logic               unread_q;
 
   always_comb begin
     round_w = $signed(diff_q) + 20'sd64;
@@ -233,15 +234,17 @@ module cpd_desync_egress
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      v2      <= '0;
-      resid_q <= '0;
-      rd_ho_q <= '0;
-      rd_rc_q <= '0;
+      v2       <= '0;
+      resid_q  <= '0;
+      rd_ho_q  <= '0;
+      rd_rc_q  <= '0;
+      unread_q <= 1'b0;
     end else begin
-      v2      <= v1;
-      resid_q <= $signed({1'b0, round_w[6:0]}) - 8'sd64;
-      rd_ho_q <= v1.st.rd + rd_t'(bytes_w);
-      rd_rc_q <= rd_t'(v1.py.wbits[15:3]) - rd_t'(CENTRE_BYTES);
+      v2       <= v1;
+      resid_q  <= $signed({1'b0, round_w[6:0]}) - 8'sd64;
+      rd_ho_q  <= v1.st.rd + rd_t'(bytes_w);
+      rd_rc_q  <= rd_t'(v1.py.wbits[15:3]) - rd_t'(CENTRE_BYTES);
+      unread_q <= $signed(avail_of(v1.py.wbits[15:3], v1.st.rd)) >= $signed(RD_W'(CENTRE_BYTES));
     end
   end
 
@@ -257,14 +260,17 @@ module cpd_desync_egress
     avail_ho_w = avail_of(v2.py.wbits[15:3], rd_ho_q);
     since_ok_w = (v2.py.since >= 6'(CENTRE_BYTES));
     st3_w      = v2.st;
+    // squelch counts every byte written so far as read, so the exit waits for 13 bytes written after
+    // the defect even while the stale since count of the silent copy still looks trusted
     if (v2.squelch) begin
       st3_w.ais  = 1'b1;
       st3_w.lane = v2.sel_b;
       st3_w.pos  = pos_y2_w;
+      st3_w.rd   = v2.py.wbits[15:3];
     end else if (v2.st.ais) begin
       st3_w.lane = v2.sel_b;
       st3_w.pos  = pos_y2_w;
-      if (since_ok_w) begin
+      if (since_ok_w && unread_q) begin
         st3_w.rd   = rd_rc_q;
         st3_w.acc  = '0;
         st3_w.seen = v2.py.adj;
@@ -280,6 +286,7 @@ module cpd_desync_egress
         st3_w.seen = v2.py.adj;
       end else begin
         st3_w.ais = 1'b1;
+        st3_w.rd  = rd_rc_q;
       end
     end
   end
@@ -301,6 +308,7 @@ module cpd_desync_egress
   rd_t                     avail_w;
   logic                    slip_w;
   rd_t                     rd_rc4_q;
+  logic                    unread4_q;
 
   always_comb begin
     st4_w      = v3.st;
@@ -323,13 +331,15 @@ module cpd_desync_egress
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      v4       <= '0;
-      rd_rc4_q <= '0;
+      v4        <= '0;
+      rd_rc4_q  <= '0;
+      unread4_q <= 1'b0;
     end else begin
-      v4       <= v3;
-      v4.st    <= st4_w;
-      v4.slip  <= v3.valid && slip_w;
-      rd_rc4_q <= rd_t'(v3.py.wbits[15:3]) - rd_t'(CENTRE_BYTES);
+      v4        <= v3;
+      v4.st     <= st4_w;
+      v4.slip   <= v3.valid && slip_w;
+      rd_rc4_q  <= rd_t'(v3.py.wbits[15:3]) - rd_t'(CENTRE_BYTES);
+      unread4_q <= $signed(avail_w) >= $signed(RD_W'(CENTRE_BYTES));
     end
   end
 
@@ -339,8 +349,10 @@ module cpd_desync_egress
 
   always_comb begin
     st5_w = v4.st;
+    // a store that ran dry keeps its read count and sends all-ones until 13 bytes that never left
+    // have arrived, because re-centring on bytes already read would replay them
     if (v4.slip) begin
-      if (v4.py.since >= 6'(CENTRE_BYTES)) begin
+      if ((v4.py.since >= 6'(CENTRE_BYTES)) && unread4_q) begin
         st5_w.rd   = rd_rc4_q;
         st5_w.acc  = '0;
         st5_w.seen = v4.py.adj;

@@ -1,0 +1,506 @@
+Verification
+============
+
+Copepod-ADM is verified by self-checking cocotb tests on Verilator. One transaction-level Python model
+(``dv/model``) acts as the upstream and downstream multiplexers. It builds and parses STM-1 and STM-16 frames
+byte-exact, scripts AU-4 and TU-12 pointer events, per-E1 frequency offsets, bit errors and defects, and
+contains a bit-exact copy of the desynchronizer loop. Expected values come from the model or from an
+independent calculation in the test, never from the design.
+
+The top-level tests run ``cpd_top`` inside the harness ``dv/tb/cpd_tb_top.sv``. The harness generates the
+three clocks on a femtosecond grid, plays the line and tributary streams from frame-sized buffers, captures
+both transmit lines and the tributary egress, and can loop the transmit line back to both receive ports with
+a delay and a bit offset. Python therefore wakes once per frame in bulk traffic. Each unit also runs alone
+in a small SystemVerilog harness under ``dv/unit``.
+
+Every test starts from random initial state (``+verilator+rand+reset+2``), runs with assertions on and uses a
+fixed seed. The design assertions in the top-level harness are enabled once every clock domain has seen its
+reset input low for four of its own clock edges, because the simulation starts from random flop state without
+the clear that an asynchronous reset gives in silicon.
+
+Running the tests
+-----------------
+
+``make test`` runs the whole suite with ``pytest -n`` on every core. ``pytest dv/unit/test_<unit>.py`` runs
+one unit, and ``pytest dv/tests`` runs the top-level tests. Each unit test builds its own Verilator model
+under ``build/sim``, and the top-level tests share one model per build (``build/sim/top_n1`` and
+``build/sim/top_n16``).
+
+Unit tests
+----------
+
+Each unit document lists the checks of its own tests in detail. Tests marked 1, 16 run in both builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 64
+
+   * - File
+     - Builds
+     - Covers
+   * - ``test_rx_framer.py``
+     - 1, 16
+     - Framing within four frames at all 8 bit offsets, false framing words at the adjacent and at the same
+       offset, an errored line, OOF and LOF persistence, LOS runs, a receive reset in traffic
+   * - ``test_rx_soh.py``
+     - 1, 16
+     - B1, B2 and M1 counts per frame, B2 window defects, K1/K2 and S1 filters, MS-AIS and MS-RDI, the J0
+       trace with CRC-7 and TIM, DCC under backpressure and on overflow, a reset in each domain, clock activity
+   * - ``test_hopp.py``
+     - 1, 16
+     - AU-4 increment, decrement, NDF and an increment in the frame after the NDF, spaced adjustments at
+       150 ppm, counted slips at 1000 ppm, AIS and LOP entry and exit, each reset alone in traffic, AU-4-4c
+       groups
+   * - ``test_ho_poh.py``
+     - 1, 16
+     - Generated J1, B3, C2, G1 and H4 and both monitors (B3, TIM, PLM, UNEQ, REI, RDI, H4 sequence and LOM)
+       against an independent path model
+   * - ``test_vc4_xc.py``
+     - 1, 16
+     - Slot maps against a byte-level model of the three inputs, NDF on a source change, the MSP selector
+       with scripted and random SF, SD and commands, revertive and not
+   * - ``test_lo_rx.py``
+     - 1, 16
+     - Every VC-12 beat against a reference receiver over a G.707 VC-4 builder, TU-12 pointer events, AIS and
+       LOP, V5, J2 and K4 status, table reads, a relabelled source and a reset
+   * - ``test_vc12_xc.py``
+     - 1, 16
+     - Per-E1 tables and the add inverse table against a table model, duplicate refusal, lookups across a
+       bank flip, the SNCP selector with hold-off, WTR and commands
+   * - ``test_desync.py``
+     - 1, 16
+     - Destuffing and the NCO loop bit-exact against the model at offsets up to 50 ppm, the leak, squelch, the
+       stale-data rule, SNCP hand-over at equal fill, a reset in traffic
+   * - ``test_mapper.py``
+     - 1, 16
+     - C-12 justification at offsets up to 200 ppm, VC-12 POH, J2 commit, REI and RDI, ingress loss, a slot
+       sequence break, unequipped positions, a reset
+   * - ``test_tx_soh.py``
+     - 1, 16
+     - Every timing field per cycle across the TTB wrap and the one-second mark, every SOH byte of both ports
+       against the frame model, a reset in traffic
+   * - ``test_host.py``
+     - 1, 16
+     - APB wait states and refusals, configuration reset values and masks, commit at frame start, table
+       routing, counter banks over second boundaries, the alarm tree, transmit DCC, each reset alone after an
+       odd and an even number of commits
+   * - ``dv/model/test_*.py``
+     - none
+     - The model itself (scrambler, BIP, CRC-7, pointer codec, C-12 mapping, NCO loop) on small known cases
+
+Top-level tests
+---------------
+
+The top-level cases are in three modules under ``dv/tests``, each with a pytest file that lists the cases and
+their length in frames. ``top_cases.py`` holds the main paths and targets, ``top_cases_protection.py`` the
+MSP, SNCP and table-change cases, and ``top_cases_section.py`` the overhead, defect, alarm and counter cases.
+Timing targets are measured in the small build. The large build runs shorter tests with three E1s active on
+every slot. Known failures are marked ``xfail`` with their reason in the pytest files.
+
+.. list-table:: ``test_top.py``
+   :header-rows: 1
+   :widths: 24 10 66
+
+   * - Case
+     - Builds
+     - Checks
+   * - ``add_path``
+     - 1, 16
+     - E1s on the ingress bus leave byte-exact on both transmit lines
+   * - ``drop_path``
+     - 1
+     - Model STM-N on both lines at clock offsets, every E1 bit once and in order at the egress, output phase
+       within 0.25 UI peak-to-peak over 32 frames
+   * - ``framing``
+     - 1
+     - In-frame within four frames at all 8 bit offsets, with a false framing word at the adjacent offset
+   * - ``error_counts``
+     - 1
+     - B1, B2 and B3 counts frame for frame through the counters, M1, G1 and V5 REI on the transmit side
+   * - ``loop``
+     - 1, 16
+     - Transmit line looped to both receive ports with a delay and a bit offset
+   * - ``commit_frame_boundary``
+     - 1
+     - Transmit SOH settings change together at the first frame start after a commit
+   * - ``reset_rx_west``, ``reset_rx_east``, ``reset_tx``
+     - 1
+     - Each reset alone in traffic, with an APB access in the first cycle after it
+   * - ``pointer_leak``
+     - 1
+     - One TU-12 adjustment reaches the egress in steps of at most 1/8 UI and is absorbed within 64 frames
+   * - ``pointer_events``
+     - 1
+     - AU-4 increment in the frame after an NDF, AU-4 and TU-12 adjustments in one frame, an H4 sequence
+       error
+   * - ``msp_switch``
+     - 1
+     - Working line lost in the middle of a TU-12 multiframe, MSP moves within one frame and the E1s resume
+       within 8 frames
+   * - ``add_table_swap``
+     - 1
+     - A duplicate add address is refused, and a three-step swap moves two E1s at one commit
+   * - ``jitter_settled``
+     - 1
+     - Looped E1s at -50 to +50 ppm, output phase against the ingress arrival times after the loops settle
+   * - ``sncp_switch``
+     - 1
+     - TU-AIS on copy A of a few E1s, the selector moves to copy B and the E1s carry on
+
+.. list-table:: ``test_top_protection.py``
+   :header-rows: 1
+   :widths: 24 10 66
+
+   * - Case
+     - Builds
+     - Checks
+   * - ``msp_mid_multiframe``, ``msp_mid_multiframe_in_phase``
+     - 1
+     - Forced MSP switches in the middle of a TU-12 multiframe between lines with other AU-4 and TU-12
+       pointers, with the H4 phases apart and in phase
+   * - ``msp_on_lof``
+     - 1
+     - The west line turns to noise, AU-LOP and then LOF, MSP moves and the E1s resume
+   * - ``rei_across_msp``, ``rei_across_sncp``
+     - 1
+     - G1 and V5 REI frame for frame with the model across forced MSP and SNCP switches
+   * - ``stale_after_double_lop``
+     - 1
+     - Both copies lose their TU-12 pointers and B recovers first, no pre-defect bit leaves afterwards
+   * - ``sncp_handover_phase``
+     - 1
+     - Forced SNCP hand-overs between copies with different TU-12 pointers, phase step and drift
+   * - ``table_commit_mapping``, ``writes_during_commit``
+     - 1
+     - VC-12 cross-connect commits in mid-frame build every multiframe from one mapping, and writes made
+       before the bank flip wait for their own commit
+   * - ``protection_targets``
+     - 1
+     - SNCP on TU-LOP and MSP on MS-AIS, selector move after the declaration and E1 resume time
+   * - ``reversed_through``
+     - 1, 16
+     - Reversed slot map in the through direction and on both drop copies
+
+.. list-table:: ``test_top_section.py``
+   :header-rows: 1
+   :widths: 24 10 66
+
+   * - Case
+     - Builds
+     - Checks
+   * - ``k_and_s1``, ``j0_trace``
+     - 1
+     - K1/K2 accepted after 3 equal frames and S1 after 8, MS-AIS and MS-RDI received and forced, the J0
+       trace with CRC-7 and TIM
+   * - ``ho_path_defects``, ``lo_path_defects``
+     - 1
+     - HO PLM, UNEQ and J1 TIM with their AIS enables, V5 PLM and UNEQ and J2 TIM, all-ones on exactly the
+       affected E1s
+   * - ``dcc_receive``
+     - 1
+     - Received DCC bytes in order under random ready, overflow dropped, counted and signalled
+   * - ``b2_msp``
+     - 1
+     - B2 degraded on west and excessive on east from injected errors move the MSP selector each way
+   * - ``alarm_tree``
+     - 1
+     - Masks, W1C, group summaries and ``irq``, and a W1C that meets a new event in the same cycle
+   * - ``r11_resets``
+     - 1
+     - Each reset alone after an odd and an even number of commits, the framers running the committed LOS
+       length
+   * - ``second_counters``
+     - 1
+     - One-second counters over the 8,000-frame boundary against the model sums of B1, B2 and M1
+
+Cover points
+------------
+
+The cover points are ``cover property`` statements at the end of the top-level harness, and for the three
+slip points also in the testbenches of their units (``dv/unit/cpd_hopp_tb.sv``, ``dv/unit/tb_desync.sv`` and
+``dv/unit/cpd_mapper_tb.sv``).
+The harness looks into the design through hierarchical references, so the RTL carries none of them. A point
+is hit when it fires at least once in any run of a coverage measurement, in any file that declares it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 50 18
+
+   * - Cover point
+     - Event
+     - Case
+   * - ``cp_frame_offset_0``, ``cp_frame_offset_1``, ``cp_frame_offset_2``, ``cp_frame_offset_3``,
+       ``cp_frame_offset_4``, ``cp_frame_offset_5``, ``cp_frame_offset_6``, ``cp_frame_offset_7``
+     - The west framer declares in-frame at bit offset 0 to 7
+     - ``framing``
+   * - ``cp_false_word_rival``
+     - The west framer declares while a second candidate is held
+     - ``framing``
+   * - ``cp_au4_inc_after_ndf``
+     - A west AU-4 increment on a slot between half a frame and one and a half frames after an NDF on that
+       slot
+     - ``pointer_events``
+   * - ``cp_au4_and_tu12_adjust``
+     - A TU-12 adjustment takes effect in lane A within six frames of a west AU-4 adjustment. A TU-12
+       adjustment sent in the same frame as the AU-4 one takes effect about five frames later, at the next
+       TU-12 multiframe.
+     - ``pointer_events``
+   * - ``cp_h4_sequence_error``
+     - A POH monitor sees an H4 out of sequence
+     - ``pointer_events``
+   * - ``cp_msp_switch_mid_multiframe``
+     - The first copy A payload byte after an MSP switch belongs to TU-12 frame 1, 2 or 3
+     - ``msp_switch``, ``msp_mid_multiframe``
+   * - ``cp_sncp_switch``
+     - An SNCP selector moves
+     - ``sncp_switch``
+   * - ``cp_reset_tx_alone``, ``cp_reset_rx_west_alone``, ``cp_reset_rx_east_alone``
+     - One reset input falls while the other two are high and the affected lines are in frame
+     - ``reset_tx``, ``reset_rx_west``, ``reset_rx_east``
+   * - ``cp_access_after_tx_reset``, ``cp_access_after_rx_west_reset``, ``cp_access_after_rx_east_reset``
+     - An APB setup phase in the first or second transmit cycle after that reset input rises
+     - the same
+   * - ``cp_commit``
+     - The host accepts a commit
+     - ``commit_frame_boundary``
+   * - ``cp_slip_hopp``, ``cp_slip_desync``, ``cp_slip_mapper``
+     - A slip of the HO elastic store, a desynchronizer store or a mapper store (in the harness from 127
+       transmit cycles after the transmit reset, in a unit testbench outside reset)
+     - ``test_hopp.py``, ``test_desync.py``, ``test_mapper.py``
+
+Code coverage
+-------------
+
+``make coverage`` runs the whole suite with Verilator coverage and then ``dv/coverage/report.py``. The
+environment variable ``CPD_COVERAGE=1`` makes ``dv/cpd_sim.py`` and ``dv/tests/top_sim.py`` build with
+``--coverage-line --coverage-user`` under ``build/coverage``, so the normal models in ``build/sim`` are left
+alone. Every simulation run writes its own data file (``coverage_<test>_<seed>.dat``) in its build folder, and
+the target deletes the old ones first.
+
+The report merges the data files with ``verilator_coverage --write`` (``build/coverage/merged.dat``) and also
+writes ``build/coverage/merged.info`` in lcov form for ``genhtml``. It counts only files under ``rtl``, and a
+point counts as hit when any instance hits it in any run. The figures follow Verilator's own points, as
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Figure
+     - Counted
+   * - Lines
+     - Source lines inside Verilator line points (statement blocks, ``if`` arms with a statement, case items).
+       Continuous assignments carry no line points.
+   * - Branches
+     - Verilator branch points: both outcomes of every ``if`` (an empty ``else`` included) and both arms of
+       every ``?:``
+   * - Cover points
+     - The ``cp_`` names in the table above, read from the user points of the data files
+
+The target is 90 % of lines and 90 % of branches in total. A figure below the target is printed as
+``NOT MET`` and stays in the known issues. ``make coverage`` fails only when it cannot produce figures: no
+data file, a data line it cannot parse, a failed merge, a cover point of the table missing from the data, a
+malformed exclusion, or a test run that pytest itself reports as interrupted or broken (exit status above 1).
+Failed tests are reported but do not stop the report, because ``make test`` is where they fail.
+
+The report has two options for finding gaps. ``--files`` adds one row per file, and
+``--missed 'rtl/hopp/*'`` lists the lines and branches never hit in the matching files.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.tsv`` holds one exclusion per row as file glob, place and reason. The place is ``*``
+for the whole file, a line number, a ``/regex/`` matched against the source line, ```ifndef SYNTHESIS`` for
+every line inside such a block, or ``function NAME`` for the lines of that function. Only code that cannot be
+reached by design, or that Verilator cannot measure, goes there. The report prints how many lines and branches
+each row removed, and says so when a row matches nothing.
+
+Verilator 5.052 places the counter of a function arm after its ``return`` statement, so an ``if`` arm or case
+item that returns never shows a hit, although its caller runs. A function in a package gets no runtime points
+at all once it is inlined. Lines with ``return`` and the package are therefore excluded, and the logic they
+describe is measured at the call sites.
+
+Results
+-------
+
+The figures below come from one ``make coverage`` run on 8 cores of a shared machine, with the RTL and tests
+of the repository at the time of the run. The run had 109 passed tests and 4 expected failures, and it merged
+77 simulation runs. Every figure meets the 90 % target. The wall time was 28 minutes 26 seconds. ``second_counters`` (8,200 frames with coverage counters
+on) took about 15 minutes of it, most of that alone at the end.
+
+.. list-table:: Line and branch coverage per unit
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - Unit
+     - Lines hit
+     - Lines
+     - Branches hit
+     - Branches
+   * - ``common``
+     - 23
+     - 23
+     - 27
+     - 28
+   * - ``desync``
+     - 168
+     - 168
+     - 167
+     - 168
+   * - ``hopath``
+     - 335
+     - 335
+     - 206
+     - 208
+   * - ``hopp``
+     - 228
+     - 228
+     - 112
+     - 114
+   * - ``host``
+     - 447
+     - 448
+     - 120
+     - 120
+   * - ``lorx``
+     - 204
+     - 204
+     - 169
+     - 170
+   * - ``mapper``
+     - 148
+     - 151
+     - 167
+     - 170
+   * - ``rxline``
+     - 301
+     - 301
+     - 169
+     - 172
+   * - top (``cpd_top``, ``cpd_pkg``)
+     - 29
+     - 29
+     - 0
+     - 0
+   * - ``txsoh``
+     - 125
+     - 126
+     - 68
+     - 68
+   * - ``vc12xc``
+     - 212
+     - 212
+     - 97
+     - 98
+   * - Total (99.8 % of lines, 98.9 % of branches)
+     - 2220
+     - 2225
+     - 1302
+     - 1316
+
+.. list-table:: Exclusions applied
+   :header-rows: 1
+   :widths: 34 16 16 34
+
+   * - Place
+     - Lines
+     - Branches
+     - Reason
+   * - ``rtl/*.sv`` ```ifndef SYNTHESIS``
+     - 33
+     - 22
+     - Assertion support logic, never synthesized
+   * - ``rtl/*.sv`` ``/\breturn\b/``
+     - 60
+     - 38
+     - Function arms that return, not counted by Verilator 5.052
+   * - ``rtl/cpd_pkg.sv`` ``*``
+     - 57
+     - 2
+     - Package functions, constants built during elaboration or inlined at callers
+   * - ``rtl/host/cpd_host_counters.sv`` ``function pend_width``
+     - 4
+     - 8
+     - Sets counter widths during elaboration only
+
+The points left unhit are single arms. They include the idle read cycle of the dual-clock RAM, the wrap of
+the received AU-4 pointer offset at either end of its range on an increment or decrement, revertive MSP with
+a zero WTR, an out-of-range slot on the ingress bus, an unmapped configuration index, the ``default`` row of
+the SOH decode in ``cpd_tx_soh``, and a few ``?:`` arms in the desynchronizer, mapper, low-order monitor, J1
+trace table, framer and VC-12 cross-connect. ``report.py --missed`` lists them with their lines.
+
+.. list-table:: Cover points
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Cover point
+     - Hits
+   * - ``cp_access_after_rx_east_reset``
+     - 3
+   * - ``cp_access_after_rx_west_reset``
+     - 11
+   * - ``cp_access_after_tx_reset``
+     - 3
+   * - ``cp_au4_and_tu12_adjust``
+     - 24
+   * - ``cp_au4_inc_after_ndf``
+     - 1
+   * - ``cp_commit``
+     - 45
+   * - ``cp_false_word_rival``
+     - 8
+   * - ``cp_frame_offset_0``
+     - 1
+   * - ``cp_frame_offset_1``
+     - 3
+   * - ``cp_frame_offset_2``
+     - 4
+   * - ``cp_frame_offset_3``
+     - 28
+   * - ``cp_frame_offset_4``
+     - 1
+   * - ``cp_frame_offset_5``
+     - 3
+   * - ``cp_frame_offset_6``
+     - 1
+   * - ``cp_frame_offset_7``
+     - 1
+   * - ``cp_h4_sequence_error``
+     - 22
+   * - ``cp_msp_switch_mid_multiframe``
+     - 8
+   * - ``cp_reset_rx_east_alone``
+     - 3
+   * - ``cp_reset_rx_west_alone``
+     - 10
+   * - ``cp_reset_tx_alone``
+     - 3
+   * - ``cp_slip_desync``
+     - 1553
+   * - ``cp_slip_hopp``
+     - 23
+   * - ``cp_slip_mapper``
+     - 0
+   * - ``cp_sncp_switch``
+     - 4330
+
+Known issues
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason
+   * - ``cp_slip_mapper`` not hit
+     - In the measured run the point was declared only in the harness, and no top-level case overflows a
+       mapper store. It is now also declared in ``cpd_mapper_tb.sv``, where a separate coverage run of
+       ``test_mapper_small`` hit it 8 times, so the next ``make coverage`` run will count it.
+   * - Function arms that return are not measured
+     - Verilator 5.052 places their counters after the ``return``. The 60 lines and 38 branches involved are
+       excluded and their logic is judged at the call sites only.
+   * - Four top-level cases are expected failures
+     - ``msp_mid_multiframe``, ``msp_mid_multiframe_in_phase``, ``sncp_handover_phase`` and
+       ``protection_targets`` are marked ``xfail`` in ``test_top_protection.py`` with their reasons. They
+       still run to their end or first failure, and their partial runs count in the figures.

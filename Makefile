@@ -4,7 +4,7 @@ JOBS ?= $(shell nproc)
 BUILDS := small large
 export TMPDIR := /tmp
 
-.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top mutants format coverage
+.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top mutants format coverage coverage-report
 
 all: lint elab test
 
@@ -43,6 +43,10 @@ coverage:
 	@CPD_COVERAGE=1 $(PYTHON) -m pytest -n $(JOBS) -q -rxXfE dv; status=$$?; \
 	  if [ $$status -gt 1 ]; then echo "coverage: the test run did not complete (pytest exit $$status)"; exit 1; fi; \
 	  if [ $$status -eq 1 ]; then echo "coverage: some tests failed, see above"; fi
+	$(PYTHON) dv/coverage/report.py
+
+# report on the data of a test run made with CPD_COVERAGE=1
+coverage-report:
 	$(PYTHON) dv/coverage/report.py
 
 mutants:

@@ -2,16 +2,13 @@ import pytest
 
 import top_sim
 
-REPEATS = "after a forced MSP switch every E1 sends its last 96 or so bits again, up to five times"
-
-
 def known(case, frames, reason):
     return pytest.param(case, frames, marks=pytest.mark.xfail(reason=reason, strict=False))
 
 
 SMALL = [
-    known("msp_mid_multiframe", 180, REPEATS + ", and with the east H4 phase two frames off the E1s go all-ones "
-          "from 16 frames after the first switch until 16 frames after the second"),
+    known("msp_mid_multiframe", 180, "with the east H4 phase two frames off a forced MSP switch puts the E1s "
+          "in all-ones from about 16 frames after the first switch until 16 frames after the second"),
     ("msp_mid_multiframe_in_phase", 180),
     ("msp_on_lof", 140),
     ("rei_across_msp", 130),
@@ -21,8 +18,8 @@ SMALL = [
           "next 32 frames, against 0.25 UI peak-to-peak"),
     ("table_commit_mapping", 110),
     ("writes_during_commit", 110),
-    known("protection_targets", 200, "after an MSP switch on MS-AIS the E1s send repeated and foreign bytes until "
-          "8.97 frames after the declaration"),
+    known("protection_targets", 200, "after an MSP switch on MS-AIS the E1s resume 8.97 frames after the "
+          "declaration, against 8 frames"),
     ("reversed_through", 90),
 ]
 

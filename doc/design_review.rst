@@ -25,7 +25,7 @@ First round
        to LOP downstream. N = 1 cannot show it.
      - High
      - A 2N-byte ping-pong buffer per input with a latency of N, and sources read the timing N cycles early.
-     - Unit test ``test_vc4_xc.py`` at N = 16 with a fully reversed slot map in all three directions, and the large-build top-level ``loop`` case with every slot map reversed
+     - Unit test ``test_vc4_xc.py`` at N = 16 with a fully reversed slot map in all three directions, the large-build top-level ``loop`` case with every slot map reversed, and ``reversed_through`` at N = 16
    * - R2
      - An MSP switch at a frame start while the low-order lane counts VC-4 columns from the old line's J1.
        The east bytes are labelled three columns off, so an E1 receives about 96 bits of its neighbour with no
@@ -33,7 +33,7 @@ First round
      - High
      - The pointer generators and the mapper label every payload byte with its VC-4 column and row, the
        lanes locate bytes by these labels, and the first H1/H2 after a slot's source changes carries NDF.
-     - Unit test ``test_lo_rx.py`` (relabelled source and ``renew`` taking effect on the next byte) and the top-level ``msp_switch`` case (switch in the middle of a TU-12 multiframe, every E1 checked bit-exact)
+     - Unit test ``test_lo_rx.py`` (relabelled source and ``renew`` taking effect on the next byte) and the top-level ``msp_switch`` and ``msp_mid_multiframe_in_phase`` cases (switches in the middle of a TU-12 multiframe with different AU-4 and TU-12 pointers on the two lines, every E1 checked bit-exact). The variant with the H4 phases two frames apart, ``msp_mid_multiframe``, is an expected failure listed as a known issue
    * - R3
      - One TU-12 increment was credited as 8 UI to the leak accumulator, but the E1 moves by one TU-12 byte
        slot, which is 64/9 UI (66/9 UI when data bytes sit next to the V bytes). The loop sees a step of 0.7
@@ -46,7 +46,7 @@ First round
        timing, in the middle of the payload, so one TU-12 is built from two E1s within one frame.
      - High
      - Two-bank tables flip at the frame start that the reader sees on its own stream.
-     - Top-level ``add_table_swap`` case (each swapped position carries the old E1 and then the new one, with no mixed multiframe) and the bank-flip checks of ``test_vc12_xc.py``
+     - Top-level ``add_table_swap`` and ``table_commit_mapping`` cases (every multiframe is built from the old or from the new mapping, a commit issued at transmit row 1) and the bank-flip checks of ``test_vc12_xc.py``
    * - R5
      - Two add-address writes to one TU-12 within a frame both pass a check against the applied inverse
        table, and the first E1's ingress is silently dropped.
@@ -78,7 +78,7 @@ First round
        east's counter yields a false pending REI. V5 REI after an SNCP switch has the same fault.
      - High
      - The consumer reloads its last-seen count from the new source in the frame of the change.
-     - Unit tests ``test_ho_poh.py`` (G1 REI reload on a change to east, to the MSP line and across an MSP switch) and ``test_mapper.py`` (V5 REI across a copy-B switch). A top-level frame-for-frame comparison across switches is not yet written
+     - Unit tests ``test_ho_poh.py`` (G1 REI reload on a change to east, to the MSP line and across an MSP switch) and ``test_mapper.py`` (V5 REI across a copy-B switch). The top-level ``rei_across_msp`` and ``rei_across_sncp`` cases compare G1 and V5 REI with the model frame for frame across the switches
    * - R10
      - Both copies of an E1 lose their pointers, B recovers first and the selector moves to it. The egress
        reads B at A's fill, 16 bytes behind a write pointer that stopped 5 ms earlier, so stale bits leave as
@@ -86,7 +86,7 @@ First round
      - High
      - A per-position count of bytes written since the defect cleared keeps the E1 all-ones until it reaches
        the centre fill.
-     - Unit test ``test_desync.py`` protection case (both copies in defect, copy B recovers first, no pre-defect byte leaves). A top-level case is not yet written
+     - Unit test ``test_desync.py`` protection case and the top-level ``stale_after_double_lop`` case (both copies in TU-LOP, copy B recovers first, no pre-defect bit leaves)
    * - R11
      - A receive reset alone after two commits resets the last-seen toggle to the same value, so the domain
        runs reset settings indefinitely. A transmit reset after three commits loads the reset snapshot before
@@ -128,7 +128,7 @@ Second round
        kept reading C and S bits at the asynchronous positions and delivered wrong bits with no AIS.
      - High
      - HO PLM and LOM set the slot's squelch, which the lanes treat as TU-AIS on every TU-12 and the SNCP selector as SF. LO PLM is an SNCP signal fail, so an E1 whose copies both show PLM carries all-ones
-     - Unit tests ``test_ho_poh.py`` (squelch on PLM and LOM) and ``test_vc12_xc.py`` (PLM on copy A selects a clean copy B). A top-level case is not yet written
+     - Unit tests ``test_ho_poh.py`` (squelch on PLM and LOM) and ``test_vc12_xc.py`` (PLM on copy A selects a clean copy B), and the top-level ``ho_path_defects`` and ``lo_path_defects`` cases (a V5 label changed from 010 to 100 puts all-ones on that E1)
    * - S3
      - Slots that join an AU-4-4c or AU-4-16c keep the store fills they had as independent AU-4s. A shared
        adjustment decision preserves the difference, so the VC-4-Xc columns leave out of order until a slip.
@@ -140,16 +140,16 @@ Second round
        takes three equal pointers at one per four frames, so the E1 cannot resume within 8 frames.
      - High
      - After a lane slot's source changes, each TU-12 interpreter accepts the first valid pointer at once and starts at the byte index it implies
-     - Unit test ``test_lo_rx.py`` (``renew`` after AU-AIS, 1.70 frames to the first beat at N = 1). A top-level MSP switch on LOF is not yet written
+     - Unit test ``test_lo_rx.py`` (``renew`` after AU-AIS, 1.70 frames to the first beat at N = 1) and the top-level ``msp_on_lof`` case (E1s clean 7.48 frames after the switch)
    * - S5
      - An SNCP hand-over at equal instantaneous fill ignores that the two copies' TU-12 byte-gap ripples are
        out of phase, which gives the NCO a phase step of up to 28 UI.
      - High
      - The desynchronizer corrects each copy's fill for the byte-gap pattern at its VC-12 index and pointer, hands over at equal corrected fill and reloads the adjustment count from the new copy
-     - Unit test ``test_desync.py`` protection case (five hand-overs, largest stamp step 0.063 UI). The residue still drifts the output by up to 3.6 UI over the following 40 frames, which is listed as a known issue
+     - Unit test ``test_desync.py`` protection case (five hand-overs, largest stamp step 0.063 UI). The top-level ``sncp_handover_phase`` case still measures a phase walk of up to 6.0 UI after a switch and is an expected failure, listed as a known issue
    * - S6
      - Table writes made between a commit request and the bank flip land in the bank that is about to flip and
        go live uncommitted.
      - High
      - Every owner of a two-bank table holds table writes from the cycle a commit is accepted until its flip and copy-back have finished, and the host refuses configuration writes while a commit is pending
-     - Unit tests ``test_vc12_xc.py``, ``test_lo_rx.py``, ``test_mapper.py`` and ``test_host.py`` (a write issued after the commit is held or stays in the shadow bank)
+     - Unit tests ``test_vc12_xc.py``, ``test_lo_rx.py``, ``test_mapper.py`` and ``test_host.py`` (a write issued after the commit is held or stays in the shadow bank), and the top-level ``writes_during_commit`` case

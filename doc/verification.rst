@@ -323,10 +323,10 @@ describe is measured at the call sites.
 Results
 -------
 
-The figures below come from one ``make coverage`` run on 8 cores of a shared machine, with the RTL and tests
-of the repository at the time of the run. The run had 109 passed tests and 4 expected failures, and it merged
-77 simulation runs. Every figure meets the 90 % target. The wall time was 28 minutes 26 seconds. ``second_counters`` (8,200 frames with coverage counters
-on) took about 15 minutes of it, most of that alone at the end.
+The figures below come from the run that ``.ci/run`` makes: ``make test`` with ``CPD_COVERAGE=1`` on 8 cores,
+then ``make coverage-report``. The run had 111 passed tests and 3 expected failures, and it merged 77
+simulation runs. Every figure meets the 90 % target. The test run took 20 minutes, most of it in
+``second_counters`` (8,200 frames with coverage counters on).
 
 .. list-table:: Line and branch coverage per unit
    :header-rows: 1
@@ -343,9 +343,9 @@ on) took about 15 minutes of it, most of that alone at the end.
      - 27
      - 28
    * - ``desync``
-     - 168
-     - 168
-     - 167
+     - 169
+     - 169
+     - 166
      - 168
    * - ``hopath``
      - 335
@@ -393,9 +393,9 @@ on) took about 15 minutes of it, most of that alone at the end.
      - 97
      - 98
    * - Total (99.8 % of lines, 98.9 % of branches)
-     - 2220
-     - 2225
-     - 1302
+     - 2221
+     - 2226
+     - 1301
      - 1316
 
 .. list-table:: Exclusions applied
@@ -476,11 +476,11 @@ trace table, framer and VC-12 cross-connect. ``report.py --missed`` lists them w
    * - ``cp_reset_tx_alone``
      - 3
    * - ``cp_slip_desync``
-     - 1553
+     - 320
    * - ``cp_slip_hopp``
      - 23
    * - ``cp_slip_mapper``
-     - 0
+     - 8
    * - ``cp_sncp_switch``
      - 4330
 
@@ -493,14 +493,9 @@ Known issues
 
    * - Item
      - Reason
-   * - ``cp_slip_mapper`` not hit
-     - In the measured run the point was declared only in the harness, and no top-level case overflows a
-       mapper store. It is now also declared in ``cpd_mapper_tb.sv``, where a separate coverage run of
-       ``test_mapper_small`` hit it 8 times, so the next ``make coverage`` run will count it.
    * - Function arms that return are not measured
      - Verilator 5.052 places their counters after the ``return``. The 60 lines and 38 branches involved are
        excluded and their logic is judged at the call sites only.
-   * - Four top-level cases are expected failures
-     - ``msp_mid_multiframe``, ``msp_mid_multiframe_in_phase``, ``sncp_handover_phase`` and
-       ``protection_targets`` are marked ``xfail`` in ``test_top_protection.py`` with their reasons. They
+   * - Three top-level cases are expected failures
+     - ``msp_mid_multiframe``, ``sncp_handover_phase`` and ``protection_targets`` are marked ``xfail`` in ``test_top_protection.py`` with their reasons. They
        still run to their end or first failure, and their partial runs count in the figures.

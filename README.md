@@ -103,10 +103,10 @@ The formal proofs (`make formal`) are unbounded proofs of the asynchronous FIFO,
 synchronizer, the reset synchronizer and the mapper's two-bank table commit, listed in
 `syn/formal/README.rst`.
 
-Coverage was measured by `make coverage` on the tree before the last desynchronizer change: 99.78% of RTL
-lines (2,220 of 2,225) and 98.94% of branches (1,302 of 1,316) against the 90% target, with the exclusions in
-`dv/coverage/exclusions.tsv`, and 23 of the test plan's 24 cover points (the mapper slip point was hit only in
-a separate run of the mapper's bench). The test plan and cover points are in `doc/verification.rst`.
+Coverage was measured by `make test` with `CPD_COVERAGE=1` and `make coverage-report`, as `.ci/run` does it
+(111 passed, 3 expected failures): 99.78% of RTL lines and 98.86% of branches against the 90% target, with the
+exclusions and their reasons in `dv/coverage/exclusions.tsv`, and all 24 of the test plan's cover points hit.
+The test plan and cover points are in `doc/verification.rst`.
 
 `dv/mutants/mutants.tsv` holds 29 rows (`make mutants`). Two are waived as equivalent in
 `dv/mutants/waived.tsv` and two survive and are listed in `dv/mutants/open.tsv`. The others must be killed

@@ -108,9 +108,10 @@ Coverage was measured by `make test` with `CPD_COVERAGE=1` and `make coverage-re
 exclusions and their reasons in `dv/coverage/exclusions.tsv`, and all 24 of the test plan's cover points hit.
 The test plan and cover points are in `doc/verification.rst`.
 
-`dv/mutants/mutants.tsv` holds 29 rows (`make mutants`). Two are waived as equivalent in
-`dv/mutants/waived.tsv` and two survive and are listed in `dv/mutants/open.tsv`. The others must be killed
-for `make mutants` to pass.
+`dv/mutants/mutants.tsv` holds 29 rows. In the last `make mutants` run 25 were killed, two survived that are
+waived as equivalent in `dv/mutants/waived.tsv`, and two survived that are listed in `dv/mutants/open.tsv`.
+
+A full `.ci/run` on a clean clone passed in about 34 minutes on 8 cores.
 
 ## Known issues
 

@@ -352,6 +352,54 @@ package cpd_pkg;
     logic [DESYNC_TTB_W-1:0] ttb;
   } cpd_desync_pub_t;
 
+  // desynchronizer NCO state and egress visit record, passed between the egress pipeline halves
+  localparam int unsigned DESYNC_FRAC = 24;
+  localparam int unsigned DESYNC_RD_W = 13;
+  localparam int unsigned DESYNC_ACC_W = 20;
+  localparam int unsigned DESYNC_T_W = 16 + DESYNC_FRAC;
+  localparam int unsigned DESYNC_CENTRE_BYTES = 13;
+  localparam int signed DESYNC_AVAIL_MIN = 2;
+  localparam int signed DESYNC_AVAIL_MAX = 24;
+  localparam logic [31:0] DESYNC_P_NOM = 32'h8000_0000;
+
+  typedef struct packed {
+    logic                           run;
+    logic                           ais;
+    logic                           lane;
+    tpos_t                          pos;
+    logic [DESYNC_RD_W-1:0]         rd;
+    logic [2:0]                     lag;
+    logic [6:0]                     held;
+    logic [DESYNC_T_W-1:0]          t;
+    logic [31:0]                    p;
+    logic signed [DESYNC_ACC_W-1:0] acc;
+    logic [7:0]                     seen;
+    logic [7:0]                     acq;
+    logic                           fbit;
+    logic                           lbit;
+  } cpd_desync_nco_t;
+
+  typedef struct packed {
+    logic                   valid;
+    e1_t                    e1;
+    tpos_t                  pos_a;
+    tpos_t                  pos_b;
+    logic                   sel_b;
+    logic                   squelch;
+    logic                   fbit;
+    logic                   lbit;
+    logic                   fresh;
+    logic                   handover;
+    tpos_t                  x_pos;
+    logic [DESYNC_RD_W-1:0] x_rd;
+    logic [2:0]             x_lag;
+    logic [6:0]             x_held;
+    logic                   data;
+    logic                   slip;
+    cpd_desync_pub_t        py;
+    cpd_desync_nco_t        st;
+  } cpd_desync_visit_t;
+
   // per-E1 selection, from the SNCP selector to the desynchronizer
   typedef struct packed {
     logic  valid;

@@ -44,6 +44,7 @@ rtl/vc12xc/cpd_vc12_xc.sv
 rtl/desync/cpd_desync.sv
 rtl/desync/cpd_desync_destuff.sv
 rtl/desync/cpd_desync_egress.sv
+rtl/desync/cpd_desync_loop.sv
 rtl/txsoh/cpd_tx_soh.sv
 rtl/txsoh/cpd_tx_timing.sv
 rtl/host/cpd_cfg_cdc.sv

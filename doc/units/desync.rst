@@ -177,9 +177,12 @@ Loop arithmetic
 
 The egress visit of E1 e starts in the cycle in which ``sel_i`` carries e. The visit reads the E1's NCO state,
 the published entry of ``sel_i.pos_a`` in lane A and that of ``sel_i.pos_b`` in lane B. Its byte, if any,
-reaches ``trib_*_o`` exactly 13 cycles later. Every sum below is exact in the stated width. A shift right is
-arithmetic (floor). A difference written ``(a - b) mod 2^k`` is reinterpreted as a signed k-bit number where
-it is compared with a signed bound.
+reaches ``trib_*_o`` exactly 13 cycles later. The pipeline is split between two modules.
+``cpd_desync_egress`` holds the NCO state RAM and settles the copy, read count and AIS of the visit (steps 1
+to 6 below). ``cpd_desync_loop`` takes the visit from there, forms the fill, loop filter, leak, stamp and byte
+(steps 7 to 12), and returns the new state for the write-back. Every sum below is exact in the stated width.
+A shift right is arithmetic (floor). A difference written ``(a - b) mod 2^k`` is reinterpreted as a signed
+k-bit number where it is compared with a signed bound.
 
 NCO state
 ~~~~~~~~~

@@ -36,77 +36,26 @@ module cpd_desync_egress
     output logic                             ready_o
 );
 
-  localparam int unsigned FRAC = 24;
-  localparam int unsigned RD_W = 13;
-  localparam int unsigned ACC_W = 20;
-  localparam int unsigned T_W = 16 + FRAC;
-  localparam int unsigned CENTRE_BYTES = 13;
-  localparam int unsigned FILL_CENTRE = CENTRE_BYTES * 128 + EGRESS_LEAD;
-  localparam int signed AVAIL_MIN = 2;
-  localparam int signed AVAIL_MAX = 24;
-  localparam logic [31:0] P_NOM = 32'h8000_0000;
-  localparam logic [31:0] P_MIN = 32'h7800_0000;
-  localparam logic [31:0] P_MAX = 32'h8800_0000;
+  localparam int unsigned RD_W = DESYNC_RD_W;
+  localparam int unsigned ACC_W = DESYNC_ACC_W;
+  localparam int unsigned CENTRE_BYTES = DESYNC_CENTRE_BYTES;
+  localparam int signed AVAIL_MIN = DESYNC_AVAIL_MIN;
+  localparam int signed AVAIL_MAX = DESYNC_AVAIL_MAX;
+  localparam logic [31:0] P_NOM = DESYNC_P_NOM;
   localparam int signed CREDIT_64 = 29127;
   localparam int signed CREDIT_66 = 30037;
-  localparam int signed LEAK_Q = 256;
-  localparam int unsigned KP_BASE = 6;
-  localparam int unsigned KI_BASE = 15;
   localparam int signed ACC_MAX = (1 << (ACC_W - 1)) - 1;
   localparam int signed ACC_MIN = -(1 << (ACC_W - 1));
 
   typedef logic [RD_W-1:0] rd_t;
   typedef logic signed [ACC_W-1:0] acc_t;
-
-  typedef struct packed {
-    logic           run;
-    logic           ais;
-    logic           lane;
-    tpos_t          pos;
-    rd_t            rd;
-    logic [2:0]     lag;
-    logic [6:0]     held;
-    logic [T_W-1:0] t;
-    logic [31:0]    p;
-    acc_t           acc;
-    logic [7:0]     seen;
-    logic [7:0]     acq;
-    logic           fbit;
-    logic           lbit;
-  } nco_t;
-
-  // one visit as it moves down the pipeline
-  typedef struct packed {
-    logic            valid;
-    e1_t             e1;
-    tpos_t           pos_a;
-    tpos_t           pos_b;
-    logic            sel_b;
-    logic            squelch;
-    logic            fbit;
-    logic            lbit;
-    logic            fresh;
-    logic            handover;
-    tpos_t           x_pos;
-    rd_t             x_rd;
-    logic [2:0]      x_lag;
-    logic [6:0]      x_held;
-    logic            data;
-    logic            slip;
-    cpd_desync_pub_t py;
-    nco_t            st;
-  } visit_t;
+  typedef cpd_desync_nco_t nco_t;
+  typedef cpd_desync_visit_t visit_t;
 
   function automatic acc_t acc_sat(input logic signed [ACC_W+1:0] v);
     if (v > (ACC_W + 2)'(ACC_MAX)) return acc_t'(ACC_MAX);
     if (v < (ACC_W + 2)'(ACC_MIN)) return acc_t'(ACC_MIN);
     return acc_t'(v);
-  endfunction
-
-  function automatic logic [31:0] p_clamp(input logic signed [47:0] v);
-    if (v > $signed({16'd0, P_MAX})) return P_MAX;
-    if (v < $signed({16'd0, P_MIN})) return P_MIN;
-    return v[31:0];
   endfunction
 
   function automatic rd_t avail_of(input rd_t bytes, input rd_t rd);
@@ -413,234 +362,44 @@ module cpd_desync_egress
     end
   end
 
-  // E6: fill
-  visit_t                v6;
-  ttb_t                  now_q;
-  logic signed [   20:0] fill_q;
-  logic        [T_W-1:0] t6_w;
-  logic        [   19:0] phase_w;
-  logic        [   15:0] lead_w;
+  // E6 to E13: fill, loop filter, leak, issue and byte
+  logic wb_valid;
+  e1_t  wb_e1;
+  nco_t wb_state;
 
-  always_comb begin
-    t6_w = v5.fresh ? {tm_i.ttb + 16'(EGRESS_LEAD - 1), FRAC'(0)} : v5.st.t;
-    phase_w = {v5.py.wbits, 4'd0} - 20'($signed(v5.py.gap)) - {v5.st.rd, 7'd0} +
-        {13'd0, v5.st.lag, 4'd0};
-    lead_w = t6_w[T_W-1:FRAC] - tm_i.ttb;
-  end
+  cpd_desync_loop #(
+      .STORE_AW(STORE_AW)
+  ) u_loop (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_i          (cfg_i),
+      .ttb_i          (tm_i.ttb),
+      .visit_i        (v5),
+      .store_a_re_o   (store_a_re_o),
+      .store_b_re_o   (store_b_re_o),
+      .store_a_raddr_o(store_a_raddr_o),
+      .store_b_raddr_o(store_b_raddr_o),
+      .store_a_i      (store_a_i),
+      .store_b_i      (store_b_i),
+      .wb_valid_o     (wb_valid),
+      .wb_e1_o        (wb_e1),
+      .wb_state_o     (wb_state),
+      .valid_o        (valid_o),
+      .data_o         (data_o),
+      .stamp_o        (stamp_o),
+      .visit_o        (visit_o),
+      .visit_e1_o     (visit_e1_o),
+      .visit_status_o (visit_status_o)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      v6     <= '0;
-      now_q  <= '0;
-      fill_q <= '0;
-    end else begin
-      v6      <= v5;
-      v6.st.t <= t6_w;
-      now_q   <= tm_i.ttb;
-      fill_q  <= 21'($signed(phase_w)) + 21'($signed(lead_w));
-    end
-  end
+  // NCO state, written back by the loop
+  logic nco_we;
+  e1_t  nco_waddr;
+  nco_t nco_wdata;
 
-  // E7: error
-  visit_t             v7;
-  ttb_t               now7_q;
-  logic signed [31:0] err_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      v7     <= '0;
-      now7_q <= '0;
-      err_q  <= '0;
-    end else begin
-      v7     <= v6;
-      now7_q <= now_q;
-      err_q  <= ((32'(fill_q) - 32'(FILL_CENTRE)) <<< 8) - 32'(v6.st.acc);
-    end
-  end
-
-  // E8: loop filter shifts
-  visit_t             v8;
-  ttb_t               now8_q;
-  logic signed [47:0] big_w;
-  logic        [ 4:0] kp_w;
-  logic        [ 4:0] ki_w;
-  logic signed [47:0] prop_q;
-  logic signed [47:0] psub_q;
-
-  always_comb begin
-    big_w = 48'(err_q) <<< 16;
-    if (v7.st.acq != 8'd0) begin
-      kp_w = 5'(cfg_i.acq_kp_shift) + 5'(KP_BASE);
-      ki_w = 5'(cfg_i.acq_ki_shift) + 5'(KI_BASE);
-    end else begin
-      kp_w = 5'(cfg_i.kp_shift) + 5'(KP_BASE);
-      ki_w = 5'(cfg_i.ki_shift) + 5'(KI_BASE);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      v8     <= '0;
-      now8_q <= '0;
-      prop_q <= '0;
-      psub_q <= '0;
-    end else begin
-      v8     <= v7;
-      now8_q <= now7_q;
-      prop_q <= big_w >>> kp_w;
-      psub_q <= $signed({16'd0, v7.st.p}) - (big_w >>> ki_w);
-    end
-  end
-
-  // E9: integral word and the period for this visit
-  visit_t             v9;
-  ttb_t               now9_q;
-  logic        [31:0] p9_w;
-  logic signed [47:0] pesub_w;
-  logic signed [47:0] pesub_q;
-
-  // the three candidates are formed in parallel, so the clamp and the subtraction share one cycle
-  always_comb begin
-    p9_w = v8.data ? p_clamp(psub_q) : v8.st.p;
-    if (psub_q > $signed({16'd0, P_MAX})) begin
-      pesub_w = $signed({16'd0, P_MAX}) - prop_q;
-    end else if (psub_q < $signed({16'd0, P_MIN})) begin
-      pesub_w = $signed({16'd0, P_MIN}) - prop_q;
-    end else begin
-      pesub_w = psub_q - prop_q;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      v9      <= '0;
-      now9_q  <= '0;
-      pesub_q <= '0;
-    end else begin
-      v9      <= v8;
-      v9.st.p <= p9_w;
-      now9_q  <= now8_q;
-      pesub_q <= v8.data ? pesub_w : $signed({16'd0, P_NOM});
-    end
-  end
-
-  // E10: leak
-  visit_t        v10;
-  ttb_t          now10_q;
-  logic   [31:0] pe_q;
-  nco_t          st10_w;
-
-  always_comb begin
-    st10_w = v9.st;
-    if (v9.data && (v9.lbit != v9.st.lbit)) begin
-      if (v9.st.acc >= acc_t'(LEAK_Q)) begin
-        st10_w.acc = v9.st.acc - acc_t'(LEAK_Q);
-        st10_w.t   = v9.st.t - (T_W'(1) << FRAC);
-      end else if (v9.st.acc <= -acc_t'(LEAK_Q)) begin
-        st10_w.acc = v9.st.acc + acc_t'(LEAK_Q);
-        st10_w.t   = v9.st.t + (T_W'(1) << FRAC);
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      v10     <= '0;
-      now10_q <= '0;
-      pe_q    <= '0;
-    end else begin
-      v10     <= v9;
-      v10.st  <= st10_w;
-      now10_q <= now9_q;
-      pe_q    <= p_clamp(pesub_q);
-    end
-  end
-
-  // E11: stamp and issue
-  /* verilator lint_off UNUSEDSIGNAL */
-  // the last stage carries the whole visit record, of which only part is still needed
-  visit_t                v11;
-  /* verilator lint_on UNUSEDSIGNAL */
-  stamp_t                stamp_w;
-  logic                  issue_w;
-  stamp_t                stamp_q;
-  logic                  issue_q;
-  logic   [        31:0] pe11_q;
-  logic   [         4:0] held_rd_w;
-  logic   [         2:0] held_rd_q;
-  logic                  read_new_w;
-  logic                  read_old_w;
-  logic   [STORE_AW-1:0] addr_new_w;
-  logic   [STORE_AW-1:0] addr_old_w;
-
-  // on a hand-over the byte still comes from the old copy, while the new copy gives the bits held
-  // ahead of its read count, so each store is read at most once
-  always_comb begin
-    stamp_w    = stamp_t'((v10.st.t + (T_W'(1) << (FRAC - 1))) >> FRAC);
-    issue_w    = v10.valid && ((stamp_w - now10_q) < 16'(EGRESS_LEAD));
-    held_rd_w  = v10.st.rd[4:0] - 1'b1 + 5'(issue_w);
-    read_new_w = v10.data && (v10.handover || issue_w);
-    read_old_w = v10.data && v10.handover && issue_w;
-    addr_new_w = {v10.st.pos, v10.handover ? held_rd_w[4:3] : v10.st.rd[4:3]};
-    addr_old_w = {v10.x_pos, v10.x_rd[4:3]};
-  end
-
-  assign store_a_re_o    = v10.st.lane ? read_old_w : read_new_w;
-  assign store_b_re_o    = v10.st.lane ? read_new_w : read_old_w;
-  assign store_a_raddr_o = v10.st.lane ? addr_old_w : addr_new_w;
-  assign store_b_raddr_o = v10.st.lane ? addr_new_w : addr_old_w;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      v11       <= '0;
-      stamp_q   <= '0;
-      issue_q   <= 1'b0;
-      pe11_q    <= '0;
-      held_rd_q <= '0;
-    end else begin
-      v11       <= v10;
-      stamp_q   <= stamp_w;
-      issue_q   <= issue_w;
-      pe11_q    <= pe_q;
-      held_rd_q <= held_rd_w[2:0];
-    end
-  end
-
-  // E12: byte, state write-back
-  nco_t         st12_w;
-  byte_t        byte_w;
-  logic  [63:0] word_w;
-  logic  [63:0] word_old_w;
-  byte_t        new_byte_w;
-  byte_t        old_byte_w;
-  byte_t        bits_w;
-  logic  [ 2:0] byte_sel_w;
-  logic         nco_we;
-  e1_t          nco_waddr;
-  nco_t         nco_wdata;
-
-  always_comb begin
-    word_w = v11.st.lane ? store_b_i : store_a_i;
-    word_old_w = v11.st.lane ? store_a_i : store_b_i;
-    byte_sel_w = v11.handover ? held_rd_q : v11.st.rd[2:0];
-    new_byte_w = word_w[byte_sel_w*8+:8];
-    old_byte_w = word_old_w[v11.x_rd[2:0]*8+:8];
-    bits_w     = 8'(v11.handover ? ({v11.x_held, old_byte_w} >> v11.x_lag)
-                                 : ({v11.st.held, new_byte_w} >> v11.st.lag));
-    byte_w = v11.data ? bits_w : 8'hFF;
-    st12_w = v11.st;
-    if (v11.data && (v11.handover || issue_q)) st12_w.held = new_byte_w[6:0];
-    if (issue_q) begin
-      st12_w.t = v11.st.t + T_W'(pe11_q);
-      if (v11.data) st12_w.rd = v11.st.rd + 1'b1;
-    end
-    st12_w.lbit = v11.lbit;
-    if ((v11.fbit != v11.st.fbit) && (v11.st.acq != 8'd0)) st12_w.acq = v11.st.acq - 1'b1;
-    st12_w.fbit = v11.fbit;
-    nco_we    = init_busy || v11.valid;
-    nco_waddr = init_busy ? init_idx : v11.e1;
-    nco_wdata = init_busy ? '0 : st12_w;
-  end
+  assign nco_we    = init_busy || wb_valid;
+  assign nco_waddr = init_busy ? init_idx : wb_e1;
+  assign nco_wdata = init_busy ? '0 : wb_state;
 
   cpd_ram_1r1w #(
       .WIDTH($bits(nco_t)),
@@ -655,34 +414,15 @@ module cpd_desync_egress
       .rdata_o(nco_rdata)
   );
 
-  // E13: port
+  // egress slot
   e1_t slot_pipe[13];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int i = 0; i < 13; i++) slot_pipe[i] <= '0;
-      valid_o        <= 1'b0;
-      data_o         <= '0;
-      stamp_o        <= '0;
-      visit_o        <= 1'b0;
-      visit_e1_o     <= '0;
-      visit_status_o <= '0;
     end else begin
       slot_pipe[0] <= sel_i.e1;
       for (int i = 1; i < 13; i++) slot_pipe[i] <= slot_pipe[i-1];
-      valid_o <= issue_q;
-      data_o <= byte_w;
-      stamp_o <= stamp_q;
-      visit_o <= v11.valid;
-      visit_e1_o <= v11.e1;
-      visit_status_o <= {
-        st12_w.p[31:16],
-        8'(avail_of(v11.py.wbits[15:3], v11.st.rd)),
-        5'd0,
-        st12_w.lane,
-        (st12_w.acq != 8'd0),
-        st12_w.ais
-      };
     end
   end
 
@@ -696,24 +436,13 @@ module cpd_desync_egress
       sel_i.e1
   )) + 1) % int'(E1S))));
   a_slot_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) v11.valid |-> (v11.e1 == slot_pipe[11]));
+  assert property (@(posedge clk) disable iff (!rst_n) visit_o |-> (visit_e1_o == slot_o));
   a_slot_steps :
-  assert property (@(posedge clk) disable iff (!rst_n) (v11.valid && $past(
-      v11.valid
-  )) |-> (int'(slot_pipe[11]) == ((int'(slot_o) + 1) % int'(E1S))));
-  a_issue_window :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    issue_w |-> ((stamp_w - now10_q) >= 16'(EGRESS_LEAD - EGRESS_WINDOW)));
-  a_period_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    v11.valid |-> (pe11_q >= P_MIN) && (pe11_q <= P_MAX));
-  a_store_two_reads_on_handover :
-  assert property (@(posedge clk) disable iff (!rst_n) (store_a_re_o && store_b_re_o) |-> v10.handover);
-  a_data_avail :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (v11.valid && v11.data && issue_q) |-> avail_ok(
-      avail_of(v11.py.wbits[15:3], v11.st.rd)
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) (visit_o && $past(
+      visit_o
+  )) |-> (int'(slot_o) == ((int'($past(
+      slot_o
+  )) + 1) % int'(E1S))));
 `endif
 
 endmodule

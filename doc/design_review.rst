@@ -299,9 +299,10 @@ brought to its first release.
      - The destuffer's read-modify-write of its state RAM missed the transmit clock at the slow corner by
        299.6 ps.
      - High
-     - The next state is written from a write-back register a cycle later, with forwarding for a position
-       seen again within two cycles
-     - ``test_desync.py``, the top-level cases through the desynchronizer, ``make synth``
+     - The next state is written from a write-back register a cycle later. A position never returns within
+       two cycles, so no forwarding is needed (argument in the desynchronizer document).
+     - ``test_desync.py``, the top-level cases through the desynchronizer with the assertion
+       ``a_position_spacing``, ``make synth``
    * - C4
      - The counter RAM tiles' write enables were gated with the transmit reset, one net of 27,675 loads.
      - High

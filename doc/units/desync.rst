@@ -66,9 +66,19 @@ publishes a copy of the fields that the egress needs in a published RAM of its o
 
 The next state of a byte is formed one cycle after its state word is read, and it is written to the state
 RAM, the drop store and the published RAM from a write-back register in the cycle after that, so the tile
-write pins are driven from flops. A byte of the same position that follows within two cycles takes its state
-from the write-back register or from the register behind it instead of the RAM. An egress read of the store
-or the published RAM still sees a new word from the cycle in which it is formed.
+write pins are driven from flops. An egress read of the store or the published RAM still sees a new word from
+the cycle in which it is formed.
+
+A beat whose position had a beat one or two cycles earlier would read a stale state word. The lanes never
+present such a beat, so the destuffer has no forwarding, and the assertion ``a_position_spacing`` checks the
+spacing in every test. The position of a beat is its VC-4 slot together with the TU-12 of its VC-4 column.
+At N = 16 the beats of one slot are 16 cycles apart. At N = 1 each cycle carries at most one byte of the
+VC-4, in column order, and the columns of one TU-12 are 63 apart, so two beats of one position from one
+source are at least 63 cycles apart whatever the AU-4 pointer adjustments do with the H3 bytes. A new AU-4
+pointer starts the VC-4 again at J1, which is followed by eight columns without a TU-12 byte. A change of
+source, by an MSP switch or a commit of the VC-4 cross-connect map, takes effect at a frame start, within
+the section overhead of the first row, so the first beat from the new source comes at least ten cycles after
+the last beat from the old one.
 
 The asynchronous C-12 of ITU-T G.707 puts data in these VC-12 bytes (``mfi`` zero-based):
 

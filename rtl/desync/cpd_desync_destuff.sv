@@ -204,9 +204,6 @@ module cpd_desync_destuff
   logic                  wb_valid;
   tpos_t                 wb_pos;
   state_t                wb_state;
-  logic                  fwd_valid;
-  tpos_t                 fwd_pos;
-  state_t                fwd_state;
   state_t                cur;
   state_t                nxt;
   logic                  restart;
@@ -225,13 +222,7 @@ module cpd_desync_destuff
   logic   [STORE_AW-1:0] store_waddr;
 
   always_comb begin
-    if (wb_valid && (wb_pos == s3.beat.pos)) begin
-      cur = wb_state;
-    end else if (fwd_valid && (fwd_pos == s3.beat.pos)) begin
-      cur = fwd_state;
-    end else begin
-      cur = state_rdata;
-    end
+    cur = state_rdata;
     frame_gap = s3.beat.frame - cur.frame;
     restart = !cur.seen || (s3.beat.mfi != cur.exp_mfi) || (frame_gap >= FRAME_W'(2));
     nxt = cur;
@@ -321,23 +312,18 @@ module cpd_desync_destuff
     store_waddr = {s3.beat.pos, cur.wbits[7:6]};
   end
 
-  // The next state is written back one cycle late, so the tile write pins are driven from flops. The
-  // read of a later beat can then miss two writes, which the write-back and forward registers cover.
+  // The next state is written back one cycle late, so the tile write pins are driven from flops. A beat
+  // would read a stale entry if its position had a beat one or two cycles before, which the lanes never
+  // present (a_position_spacing), so there is no forwarding.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wb_valid  <= 1'b0;
-      wb_pos    <= '0;
-      wb_state  <= '0;
-      fwd_valid <= 1'b0;
-      fwd_pos   <= '0;
-      fwd_state <= '0;
+      wb_valid <= 1'b0;
+      wb_pos   <= '0;
+      wb_state <= '0;
     end else begin
-      wb_valid  <= s3.beat.valid;
-      wb_pos    <= s3.beat.pos;
-      wb_state  <= nxt;
-      fwd_valid <= wb_valid;
-      fwd_pos   <= wb_pos;
-      fwd_state <= wb_state;
+      wb_valid <= s3.beat.valid;
+      wb_pos   <= s3.beat.pos;
+      wb_state <= nxt;
     end
   end
 
@@ -504,6 +490,9 @@ module cpd_desync_destuff
   a_since_reset :
   assert property (@(posedge clk) disable iff (!rst_n)
     (s3.beat.valid && restart) |-> (nxt.since <= 6'd1));
+  a_position_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wb_valid |-> !(s3.beat.valid && (s3.beat.pos == wb_pos)) && !(s2.beat.valid && (s2.beat.pos == wb_pos)));
   a_no_write_back_in_init :
   assert property (@(posedge clk) disable iff (!rst_n) init_busy |-> !wb_valid);
   a_no_beat_in_init :

@@ -140,8 +140,9 @@ waived as equivalent in `dv/mutants/waived.tsv`, with no open survivor. `make fo
 ### Implementation
 
 `make synth` on the large build (N = 16) at commit 0109eed gives the figures below. Its RTL differs from this
-release only in an assertion of the pointer processor. The netlist has no wire
-load and its reset nets are unbuffered, so only data pins are timed and the slack is an estimate of logic
+release in an assertion of the pointer processor, in the split of the desynchronizer's egress into two
+modules and in the removal of the destuffers' forwarding, which only takes logic off their paths. The netlist
+has no wire load and its reset nets are unbuffered, so only data pins are timed and the slack is an estimate of logic
 depth.
 
 | Item | Figure |
@@ -154,8 +155,8 @@ depth.
 | Clock crossings | +1,598.0 ps at WC and +1,775.7 ps at BC against their one-period bounds |
 
 The worst `tx_clk` paths run from the low-order monitors' state RAM to their host write registers. The
-destuffers write their state back from a register one cycle after the read, with forwarding for a position
-seen again within two cycles, and the counter RAM tiles are driven from registers only. The paths and the
+destuffers write their state back from a register one cycle after the read, without forwarding because a
+position never returns within two cycles, and the counter RAM tiles are driven from registers only. The paths and the
 margins of the earlier run are in `syn/README.rst`.
 
 The RAM wrappers place every array above 4,096 bits in ASAP7 tiles through one shared tile grid
@@ -202,7 +203,7 @@ built, or a weakness found by a test, a review or reasoning.
 | HO pointer | A line that turns to noise reaches AU-LOP at its 8th noise frame, because every frame that is neither the active normal pointer nor AIS extends one run. This is stricter than G.783's separate counts for mixed sequences (4 invalid pointers, an NDF and 3 invalid pointers give LOP here). Until then the E1s carry noise, up to 219 bytes each, the last of them 9.02 frames after the noise began (`msp_on_lof`). After an upstream NDF with a pointer jump the E1s of that VC-4 go through TU-AIS and a store refill for about 8.5 frames, and a TU-12 increment in the following 3 multiframes is not followed, so with the increments 8 frames after the NDF E1 0 broke once per frame for 11 frames (`pointer_events_tu_close`, large build, expected failure). A third equal new pointer that moves the offset also discards the realigned container's bytes ahead of its J1. AU-LOP and AU-AIS are not told apart downstream of the pointer processor. The reference model's line parser still uses the older interpreter, without the run rule. |
 | Framer | A noisy line that also carries a payload framing word is never declared, because both candidates keep failing B1. More than three recurring payload words at the true offset can delay declaration. An errored STM-16 line took 4.09 frames in the framer's bench (the 4-frame target applies to clean streams). |
 | Section overhead | A receive reset alone clears the accepted K1 and K2 without a K1/K2 event, so `RX_K` can drop to zero without an interrupt. The B2 errors of an MS-AIS frame before acceptance are counted, so with a low threshold they can raise B2 excessive, and MSP SF, one frame before MS-AIS is declared. An M1 count from just before a signal fail is still sent in the first M1 after it, because the count belongs to a frame received before the fail. |
-| Desynchronizer | The overflow slip and leak rates other than the fastest are not tested. The desynchronizer's own bench with C-bit errors in most multiframes measures 0.307 UI peak-to-peak from frame 240 with the reset loop settings, and 0.184 UI with the bench's own acquisition settings. After an SNCP hand-over a residue under 1 UI is left to the loop, which leaves the settled jitter at +50 ppm between 0.19 and 0.25 UI (0.233 UI worst at the top level). The destuffer's forwarding of a position seen again within two cycles is never exercised, because every stimulus is frame-structured. |
+| Desynchronizer | The overflow slip and leak rates other than the fastest are not tested. The desynchronizer's own bench with C-bit errors in most multiframes measures 0.307 UI peak-to-peak from frame 240 with the reset loop settings, and 0.184 UI with the bench's own acquisition settings. After an SNCP hand-over a residue under 1 UI is left to the loop, which leaves the settled jitter at +50 ppm between 0.19 and 0.25 UI (0.233 UI worst at the top level). |
 | Mapper | An E1 that stops abruptly can cost one counted slip. An upstream that offers a byte one visit later than the specification allows leaves about 33 bits of margin from empty (estimate, not measured). |
 | Low-order | Recovery after a source change took up to 4.92 frames at STM-16 in the lane's bench. BIP-2 excessive and degraded use fixed 32-multiframe blocks rather than the G.783 statistical rule. LO UNEQ and PLM are SNCP signal fails whatever the AIS enables say. SNCP commands wait while a commit is busy. Under TIM or UNEQ consequent action the lane's marks can be set with `valid` low (nothing reads them). |
 | Protection spec | Through TU-12 pointers change without NDF at an MSP switch, so a downstream interpreter reads the change as a new pointer. Two commits in consecutive transmit frames can land in one receive frame when the transmit clock is faster, and the receive copy then skips the first one for a frame (the configuration proof assumes commits a receive frame apart). |

@@ -81,9 +81,10 @@ Each unit document lists the checks of its own tests in detail. Tests marked 1, 
        counter wrap, command reads that meet an evaluation
    * - ``test_desync.py``
      - 1, 16
-     - Destuffing and the NCO loop bit-exact against the model at offsets up to 50 ppm, the leak, squelch, the
-       stale-data rule, SNCP hand-overs in both directions between copies at the peak and trough of their fill
-       ripple at -50, 0 and +50 ppm (step, movement and settled jitter), a reset in traffic
+     - Destuffing and the NCO loop bit-exact against the model at offsets up to 50 ppm, the leak at every
+       ``leak_rate``, squelch, the stale-data rule, an overflow slip, SNCP hand-overs in both directions between
+       copies at the peak and trough of their fill ripple at -50, 0 and +50 ppm (step, movement and settled
+       jitter), a reset in traffic
    * - ``test_mapper.py``
      - 1, 16
      - C-12 justification at offsets up to 200 ppm, store margin from empty and full at -100 to +100 ppm with

@@ -55,7 +55,8 @@ Ports
      - logic
      - One-cycle pulse for every store under- or overflow
 
-``trib_slot_o`` is ``sel_i.e1`` delayed by 13 cycles, so it advances by one every cycle.
+``trib_slot_o`` is ``sel_i.e1`` delayed by 13 cycles, so it advances by one every cycle. ``slip_o`` pulses in
+the cycle in which the byte of the visit that found the slip, if it issues one, reaches ``trib_*_o``.
 
 Destuffing
 ----------
@@ -443,7 +444,8 @@ multiframe timing, so a pointer adjustment made downstream of it reaches the des
 network. Phases are measured against the instant at which each bit left its source, never against the
 design. The model in ``dv/model/desync.py`` steps the rules of this document cycle by cycle and is compared
 with the RTL byte for byte. The loop settings of the tests are ``acq_frames`` = 120, ``acq_kp_shift`` = 2,
-``acq_ki_shift`` = 3, ``kp_shift`` = 6, ``ki_shift`` = 12 and ``leak_rate`` = 0.
+``acq_ki_shift`` = 3, ``kp_shift`` = 6, ``ki_shift`` = 12 and ``leak_rate`` = 0, which only
+``test_desync_leak_rates_and_overflow`` changes.
 
 .. list-table::
    :header-rows: 1
@@ -480,6 +482,14 @@ with the RTL byte for byte. The loop settings of the tests are ``acq_frames`` = 
        discontinuity each. Largest step of the stamps, total movement of the phase against the source with
        the skipped bits added back, and the largest peak-to-peak over 32 frames from 64 frames after the
        switch.
+   * - ``test_desync_leak_rates_and_overflow``
+     - N = 1, 259 frames
+     - ``leak_rate`` steps from 0 to 7 at frame starts, each setting held for the shortest time in which its
+       leak bit turns twice after the first visit, and eight E1s take one TU-12 increment or decrement each,
+       one before each setting. Byte-exact against the model, and in the model one leak step every
+       2^leak_rate half frames. One E1 takes a decrement every fourth multiframe, so its store fills while
+       the credit keeps the loop still: exactly one counted slip, at the model's cycle, a re-centre that skips
+       bytes forward and repeats none, and contiguous data on either side.
 
 Measured on the small build:
 
@@ -495,6 +505,14 @@ Measured on the small build:
    * - Pointer leak, ``leak_rate`` = 0
      - steps of at most 1/8 UI, absorbed within 64 frames
      - largest step 0.125 UI, at most 0.16 UI from the final phase 64 frames after the adjustment
+   * - Pointer leak, ``leak_rate`` = 0 to 7
+     - one 1/16 UI step every 2^leak_rate half frames
+     - 0.985, 2.02, 3.99, 8.04, 16.02, 31.99, 64.00 and 128.02 half frames between steps of the model, with
+       every RTL stamp equal to the model's, so one adjustment of 113 or 117 sixteenths is absorbed in 57.6,
+       114, 234, 454, 937, 1,808, 3,744 and 7,489 frames
+   * - Overflow slip
+     - counted, no byte repeated
+     - one slip at frame 170.1 after 11 decrements, 96 bits skipped by the re-centre
    * - SNCP hand-over, ``leak_rate`` = 0, largest step
      - 1/8 UI
      - 0.063 UI over the 24 hand-overs of ``test_desync_handover_phase``

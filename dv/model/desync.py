@@ -353,14 +353,17 @@ class DesyncUnit:
         return issued, loop.nco.slips != slips
 
 
-def run_unit(stim, sel, cfg, rst_n=None):
+def run_unit(stim, sel, cfg, rst_n=None, leak_schedule=(), trace=None):
     """Egress records (cycle, e1, data, stamp, time) and slips (cycle, e1) of the unit for a bench stimulus.
 
     While rst_n is low every state is cleared, and the unit then spends one cycle per E1 clearing its RAMs,
-    during which beats and visits are dropped.
+    during which beats and visits are dropped. leak_schedule lists (cycle, leak_rate) pairs, each rate
+    taking effect in its cycle. trace maps an E1 to a list that receives (cycle, acc) after each of its visits.
     """
     if isinstance(cfg, dict):
         cfg = DesyncConfig(**cfg)
+    leak_at = dict(leak_schedule)
+    leak_rate = cfg.leak_rate
     n = stim.n
     valid, e1, pos_a, pos_b, sel_b, squelch = sel
     frame_cycles = stim.frame_cycles
@@ -389,12 +392,15 @@ def run_unit(stim, sel, cfg, rst_n=None):
                                      int(beats.ptr[c]), frame, stim.ttb_int(c)))
         unit.publish(c)
 
+        leak_rate = leak_at.get(c, leak_rate)
         if valid[c] and ready:
             e = int(e1[c])
             t = stim.ttb_int(c + VISIT_LATENCY - TIME_LEAD)
-            leak_bit = (unit.half >> cfg.leak_rate) & 1
+            leak_bit = (unit.half >> leak_rate) & 1
             issued, slip = unit.visit(e, int(pos_a[c]), int(pos_b[c]), int(sel_b[c]), int(squelch[c]), t, frame,
                                       leak_bit)
+            if trace is not None and e in trace:
+                trace[e].append((c, unit.loops[e].nco.acc))
             if slip:
                 slips.append((c + VISIT_LATENCY, e))
             if issued is not None:

@@ -50,6 +50,11 @@ module tb_desync
   int reg_step;
   int v[21];
 
+  // leak rate schedule, each entry taking effect in its own cycle
+  localparam int LEAK_STEPS = 8;
+  int leak_cycle[LEAK_STEPS];
+  int leak_value[LEAK_STEPS];
+
   task automatic read_line(output bit ok);
     int n;
     n = $fscanf(
@@ -133,6 +138,10 @@ module tb_desync
     if ($value$plusargs("acq_kp_shift=%d", value)) cfg.acq_kp_shift = 4'(value);
     if ($value$plusargs("acq_ki_shift=%d", value)) cfg.acq_ki_shift = 4'(value);
     if (!$value$plusargs("reg_at=%d", reg_at)) reg_at = -1;
+    for (int i = 0; i < LEAK_STEPS; i++) begin
+      if (!$value$plusargs($sformatf("leak_cycle%0d=%%d", i), leak_cycle[i])) leak_cycle[i] = -1;
+      if (!$value$plusargs($sformatf("leak_value%0d=%%d", i), leak_value[i])) leak_value[i] = 0;
+    end
     if (!$value$plusargs("stim=%s", path)) $fatal(1, "no +stim");
     fd_in = $fopen(path, "r");
     if (!$value$plusargs("out=%s", path)) $fatal(1, "no +out");
@@ -211,6 +220,9 @@ module tb_desync
         ttb_acc <= sum % int'(TTB_MOD);
         cyc     <= cyc + 1;
         cycles  <= cyc + 1;
+        for (int i = 0; i < LEAK_STEPS; i++) begin
+          if (leak_cycle[i] == cyc + 1) cfg.leak_rate <= 3'(leak_value[i]);
+        end
       end
     end
   end

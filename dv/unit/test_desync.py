@@ -28,8 +28,11 @@ async def stream(dut):
     assert int(dut.slot_errors.value) == 0, "egress slot did not advance by one every cycle"
 
 
-def run_rtl(name, stim, sel, rst_n, cfg, seed=1, reg_at=None):
-    """Write the stimulus, run the harness, return (bytes, slips, register responses)."""
+def run_rtl(name, stim, sel, rst_n, cfg, seed=1, reg_at=None, leak_schedule=()):
+    """Write the stimulus, run the harness, return (bytes, slips, register responses).
+
+    leak_schedule lists (cycle, leak_rate) pairs, each rate taking effect in its cycle.
+    """
     build = cpd_sim.BUILD / name
     build.mkdir(parents=True, exist_ok=True)
     stim_file = build / "stim.txt"
@@ -38,6 +41,8 @@ def run_rtl(name, stim, sel, rst_n, cfg, seed=1, reg_at=None):
     plus = [f"+stim={stim_file}", f"+out={out_file}"] + [f"+{k}={v}" for k, v in cfg.items()]
     if reg_at is not None:
         plus.append(f"+reg_at={reg_at}")
+    for i, (cycle, rate) in enumerate(leak_schedule):
+        plus += [f"+leak_cycle{i}={cycle}", f"+leak_value{i}={rate}"]
     cpd_sim.run("tb_desync", cpd_sim.rtl_files("desync") + [HERE / "tb_desync.sv"], "test_desync", name,
                 n=stim.n, seed=seed, plusargs=plus, test_dir=build)
     out, slips, regs = [], [], []
@@ -351,15 +356,15 @@ def test_desync_protection():
             assert abs(drift) <= 4.5, f"E1 {e1}: phase moved {drift:.3f} UI after the hand-over"
 
 
-def compare_with_model(stim, sel, rst_n, out, slips):
+def compare_with_model(stim, sel, rst_n, out, slips, leak_schedule=(), trace=None):
     """Every egress byte, stamp and slip against the loop model written from the unit document."""
-    model_out, model_slips = run_unit(stim, sel, LOOP_CFG, rst_n)
+    model_out, model_slips = run_unit(stim, sel, LOOP_CFG, rst_n, leak_schedule, trace)
     model = {(c, e): (d, s) for c, e, d, s, _ in model_out if c < stim.cycles - 1}
     rtl = {(c, e): (d, s) for c, e, d, s, _ in out if c < stim.cycles - 1}
     diff = sorted(k for k in set(model) | set(rtl) if model.get(k) != rtl.get(k))
     assert not diff, f"{len(diff)} egress differences, first {[(k, model.get(k), rtl.get(k)) for k in diff[:4]]}"
     assert sorted(c for c, _ in model_slips if c < stim.cycles - 1) == sorted(slips)
-    return len(rtl)
+    return len(rtl), model_slips
 
 
 def test_desync_model_reset_and_table():
@@ -386,7 +391,7 @@ def test_desync_model_reset_and_table():
     rst_n[reset_at:reset_at + 6] = 0
     # the harness raises the request one cycle after reg_at, which is the first cycle out of reset
     out, slips, regs = run_rtl("desync_model", stim, sel, rst_n, LOOP_CFG, seed=7, reg_at=reset_at + 5)
-    count = compare_with_model(stim, sel, rst_n, out, slips)
+    count, _ = compare_with_model(stim, sel, rst_n, out, slips)
     print(f"{count} egress bytes equal to the model, reset at cycle {reset_at}")
     after = [r for r in out if r[0] >= reset_at]
     assert after and min(r[0] for r in after) >= reset_at + 6 + stim.e1s, "egress before the RAMs were cleared"
@@ -423,7 +428,7 @@ def test_desync_large_build():
         runs = runs_of(k)
         assert runs and runs[-1][1] >= len(rows) - 2, f"E1 {e1}: runs {runs[:4]}"
         assert len(runs) == (2 if e1 == 517 else 1), f"E1 {e1}: runs {runs[:4]}"
-    count = compare_with_model(stim, sel, rst_n, out, slips)
+    count, _ = compare_with_model(stim, sel, rst_n, out, slips)
     print(f"large build: {count} egress bytes equal to the model")
 
 
@@ -524,3 +529,101 @@ def test_desync_handover_phase():
     assert worst[0] <= 0.125 + 0.002, f"phase step {worst[0]:.3f} UI at a hand-over"
     assert worst[1] <= 8.0, f"phase moved {worst[1]:.3f} UI across a hand-over"
     assert worst[2] <= 0.25, f"{worst[2]:.3f} UI peak-to-peak over 32 frames from 64 frames after a hand-over"
+
+
+# frames spent at leak_rate 0 to 7 from frame LEAK_FIRST on, each the shortest that holds two turns of its
+# leak bit after the first visit
+LEAK_WINDOWS = (2, 3, 4, 8, 16, 32, 48, 128)
+LEAK_FIRST = 16
+LEAK_ADJUST = {
+    # E1: (pointer, adjustment), taken in the frame with V3 just before the window of leak_rate E1;
+    # pointers 17, 5, 60 and 90 put data next to the V bytes
+    0: (17, "inc"),
+    1: (34, "dec"),
+    2: (90, "dec"),
+    3: (0, "inc"),
+    4: (5, "inc"),
+    5: (105, "dec"),
+    6: (60, "inc"),
+    7: (120, "dec"),
+}
+OVERFLOW_E1 = 8
+HALF_FRAME = 1215
+
+
+def test_desync_leak_rates_and_overflow():
+    """Every leak rate once against the model and the half-frame scaling rule, and one counted overflow slip."""
+    frames = LEAK_FIRST + sum(LEAK_WINDOWS) + 2
+    stim = Stimulus(1, frames, seed=53)
+    fc = stim.frame_cycles
+    starts = [LEAK_FIRST + sum(LEAK_WINDOWS[:r]) for r in range(len(LEAK_WINDOWS))]
+    schedule = [(f * fc, r) for r, f in enumerate(starts)]
+    for e1, (ptr, kind) in LEAK_ADJUST.items():
+        src = stim.add_source(e1, OFFSETS[e1 % len(OFFSETS)])
+        stim.place(0, e1, TuPath(e1=e1, ptr=ptr, events={starts[e1] // 4 - 1: kind}), src)
+    # a decrement every fourth multiframe raises the store fill by a byte each time, while the credit keeps
+    # the loop from following it, so the store overflows long before the leak can drain it
+    src = stim.add_source(OVERFLOW_E1, 20)
+    decrements = {m: "dec" for m in range(2, frames // 4, 4)}
+    stim.place(0, OVERFLOW_E1, TuPath(e1=OVERFLOW_E1, ptr=50, events=decrements), src)
+    sel = stim.selection()
+    rst_n = np.ones(stim.cycles, dtype=np.int64)
+    rst_n[:4] = 0
+    out, slips, _ = run_rtl("desync_leak", stim, sel, rst_n, LOOP_CFG, seed=17, leak_schedule=schedule)
+    trace = {e1: [] for e1 in LEAK_ADJUST}
+    count, model_slips = compare_with_model(stim, sel, rst_n, out, slips, schedule, trace)
+    print(f"{count} egress bytes equal to the model across leak rates 0 to 7")
+    per = egress_by_e1(out)
+    check_port_rules(1, per, range(stim.e1s))
+
+    # leak steps of the model, against one step every 2^leak_rate half frames
+    print("leak steps: rate, interval in half frames (spec, measured), steps per adjustment, absorption in frames")
+    for rate, first in enumerate(starts):
+        begin, end = first * fc, (first + LEAK_WINDOWS[rate]) * fc
+        period = HALF_FRAME << rate
+        intervals = []
+        for e1, visits in trace.items():
+            if e1 > rate:
+                continue
+            acc = dict(visits)
+            cycles = [c for c, _ in visits]
+            steps = [c for p, c in zip(cycles, cycles[1:])
+                     if begin <= c < end and abs(acc[p]) >= 256 and abs(acc[c] - acc[p]) == 256
+                     and abs(acc[c]) < abs(acc[p])]
+            # a step at the window's first visit compares the leak bit with that of the rate before
+            steps = [c for c in steps if c >= begin + 63]
+            intervals += [b - a for a, b in zip(steps, steps[1:])]
+            # one step for each half-frame count that is a multiple of 2^leak_rate inside the window
+            turns = range(2 * first + 1, 2 * (first + LEAK_WINDOWS[rate]))
+            expected = sum(1 for h in turns if h % (1 << rate) == 0)
+            assert len(steps) == expected, \
+                f"leak rate {rate}, E1 {e1}: {len(steps)} steps in {LEAK_WINDOWS[rate]} frames, expected {expected}"
+        assert intervals, f"leak rate {rate}: no leak interval seen"
+        assert all(abs(i - period) < 63 for i in intervals), f"leak rate {rate}: intervals {sorted(set(intervals))}"
+        mean = float(np.mean(intervals))
+        # whole sixteenths of a UI that the leak removes after E1 rate's own adjustment
+        quanta = int(abs(expected_shift(LEAK_ADJUST[rate][1], LEAK_ADJUST[rate][0])))
+        print(f"  {rate}: {period // HALF_FRAME:3d}, {mean / HALF_FRAME:7.3f} over {len(intervals)} intervals, "
+              f"{quanta} quanta, {quanta * mean / fc:7.1f} frames")
+
+    # the leak E1s carry every bit once and in order
+    for e1 in LEAK_ADJUST:
+        rows = per[e1]
+        runs = runs_of(align(rows, source_bytes(stim.sources[e1])))
+        assert len(runs) == 1 and runs[0][1] >= len(rows) - 2, f"E1 {e1}: runs {runs[:4]}"
+
+    # overflow: one counted slip, a re-centre that skips bytes forward, and contiguous data on either side
+    assert len(slips) == 1 and [e for _, e in model_slips] == [OVERFLOW_E1], f"slips {model_slips}"
+    rows = per[OVERFLOW_E1]
+    k = align(rows, source_bytes(stim.sources[OVERFLOW_E1]))
+    runs = runs_of(k)
+    assert len(runs) == 2 and runs[1][1] >= len(rows) - 2, f"E1 {OVERFLOW_E1}: runs {runs[:4]}"
+    assert runs[1][0] == runs[0][1] + 1, f"E1 {OVERFLOW_E1}: all-ones or lost bytes at the slip"
+    skipped = k[runs[1][0]] - k[runs[0][1]] - 8
+    cut = rows[runs[1][0]][0]
+    assert abs(cut - slips[0]) <= 2 * stim.e1s, f"E1 {OVERFLOW_E1}: discontinuity away from the slip"
+    # an overflow finds 25 or 26 bytes waiting, and the re-centre keeps 13 of them
+    assert skipped % 8 == 0 and 8 * 12 <= skipped <= 8 * 13, f"E1 {OVERFLOW_E1}: {skipped} bits skipped"
+    taken = sum(1 for m in decrements if 4 * m + 2 < slips[0] / fc)
+    print(f"overflow: {len(slips)} slip counted at frame {slips[0] / fc:.2f} after {taken} decrements, "
+          f"{skipped} bits skipped by the re-centre, data contiguous before and after")

@@ -351,14 +351,12 @@ module cpd_desync_egress
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      v5     <= '0;
-      slip_o <= 1'b0;
+      v5 <= '0;
     end else begin
       v5          <= v4;
       v5.st       <= st5_w;
       v5.data     <= !st5_w.ais;
       v5.handover <= v4.handover && !v4.slip;
-      slip_o      <= v4.slip;
     end
   end
 
@@ -387,6 +385,7 @@ module cpd_desync_egress
       .valid_o        (valid_o),
       .data_o         (data_o),
       .stamp_o        (stamp_o),
+      .slip_o         (slip_o),
       .visit_o        (visit_o),
       .visit_e1_o     (visit_e1_o),
       .visit_status_o (visit_status_o)

@@ -23,6 +23,7 @@ module cpd_desync_loop
     output logic                               valid_o,
     output byte_t                              data_o,
     output stamp_t                             stamp_o,
+    output logic                               slip_o,
     output logic                               visit_o,
     output e1_t                                visit_e1_o,
     output logic              [REG_DATA_W-1:0] visit_status_o
@@ -289,6 +290,7 @@ module cpd_desync_loop
       valid_o        <= 1'b0;
       data_o         <= '0;
       stamp_o        <= '0;
+      slip_o         <= 1'b0;
       visit_o        <= 1'b0;
       visit_e1_o     <= '0;
       visit_status_o <= '0;
@@ -296,6 +298,7 @@ module cpd_desync_loop
       valid_o <= issue_q;
       data_o <= byte_w;
       stamp_o <= stamp_q;
+      slip_o <= v11.slip;
       visit_o <= v11.valid;
       visit_e1_o <= v11.e1;
       visit_status_o <= {

@@ -102,7 +102,7 @@ stated, on fixed seeds from random initial state with assertions on.
 | SNCP switch | Move within 1 frame of the defect, E1s error-free within 8 frames | Moved 0.02 frames after TU-LOP was declared, E1s clean 0.05 frames after the declaration. STM-16: moved 0.02 frames after TU-AIS | `protection_targets`, `sncp_switch` (both builds) |
 | SNCP hand-over | Steps of at most 1/8 UI, at most 8 UI in all, 0.25 UI peak-to-peak over 32 frames from 64 frames after the switch | Largest step 0.125 UI, largest movement 0.688 UI, worst settled 0.233 UI over 24 hand-overs (both directions, copies at the peak and trough of their fill ripple, with and without data next to the V bytes, -50, 0 and +50 ppm). 0.063, 0.873 and 0.248 UI in the desynchronizer's bench | `sncp_handover_phase`, `test_desync.py` |
 | Hold-off and wait-to-restore | Hold-off up to 10 s, wait-to-restore up to 12 minutes | SNCP hold-off of 16 frames moved 16.01 frames after TU-AIS, an 8-frame TU-AIS left it in place. SNCP and MSP wait-to-restore interrupted by a new request restarted and ended 23.96 and 10.02 frames after the last clear (24 and 10 set). Unit benches: hold-off 80,000 frames ended after 80,046, SNCP wait-to-restore 5,760,000 after 5,760,037, MSP wait-to-restore exact at 1 to 16,777,215 frames, each across its counter wrap | `sncp_holdoff`, `sncp_wtr_interrupted`, `msp_wtr_interrupted`, `test_vc12_xc.py`, `test_msp_wtr.py` |
-| Pointer leak | Steps of at most 1/8 UI, absorbed within 64 frames | Largest step 0.125 UI. Within 0.17 UI of the final phase 66 frames after the adjustment (top level), within 0.18 UI after 64 frames (unit bench) | `pointer_leak`, `test_desync.py` |
+| Pointer leak | Steps of at most 1/8 UI, absorbed within 64 frames | Largest step 0.125 UI. Within 0.17 UI of the final phase 66 frames after the adjustment (top level), within 0.18 UI after 64 frames (unit bench). At `leak_rate` 0 to 7 one 1/16 UI leak step every 0.985, 2.02, 3.99, 8.04, 16.02, 31.99, 64.00 and 128.02 half frames in the model, whose stamps the RTL equals, against 2^leak_rate, so one adjustment is absorbed in 57.6 to 7,489 frames. One store overflow from repeated decrements: one counted slip, 96 bits skipped, none repeated | `pointer_leak`, `test_desync.py` (`test_desync_leak_rates_and_overflow` for the leak rates and the overflow) |
 | Jitter | At most 0.25 UI peak-to-peak over any 32 frames without pointer activity, offsets up to 50 ppm | 0.196 UI worst over frames 260 to 360 of a looped run at -50 to +50 ppm. 0.222 UI over frames 62 to 110 of the drop path at +/-20 ppm line offsets | `jitter_settled`, `drop_path` |
 | BIP and REI counts | Every B1, B2, B3 and V5 count and M1, G1 and V5 REI match the model frame for frame | B1, B2, B3, M1 and G1 REI equal the model for bursts of 1 to 6 errors. V5 BIP-2 equal at 63 of 63 positions. G1 and V5 REI equal across an MSP and an SNCP switch. From the accepted MS-AIS on no B2 count and no B2 defect, B1 counted, and the B2 errors of the frames before acceptance counted and sent in M1, as the model gives. B3 over a VC-4-4c and a VC-4-16c equal the model | `error_counts`, `rei_across_msp`, `rei_across_sncp`, `b2_during_ms_ais`, `concat_4c`, `concat_16c` |
 | Bit integrity | Every E1 bit leaves exactly once and in order while the path is free of defects | 63 E1s at -50 to +50 ppm on the add path, the drop path and the loop (20,576 bits or more per E1). STM-16: 48 E1s with every slot map reversed. C-4-4c and C-4-16c payloads byte-exact through the block in both directions across increments and decrements | `add_path`, `drop_path`, `loop`, `reversed_through`, `concat_4c`, `concat_16c` |
@@ -142,8 +142,8 @@ waived as equivalent in `dv/mutants/waived.tsv`, with no open survivor. `make fo
 `make synth` on the large build (N = 16) at commit 0109eed gives the figures below. Its RTL differs from this
 release in an assertion of the pointer processor, in the split of the desynchronizer's egress into two
 modules and in the removal of the destuffers' forwarding, which only takes logic off their paths. The netlist
-has no wire load and its reset nets are unbuffered, so only data pins are timed and the slack is an estimate of logic
-depth.
+has no wire load and its reset nets are unbuffered, so only data pins are timed and the slack is an estimate
+of logic depth.
 
 | Item | Figure |
 |---|---|
@@ -156,8 +156,8 @@ depth.
 
 The worst `tx_clk` paths run from the low-order monitors' state RAM to their host write registers. The
 destuffers write their state back from a register one cycle after the read, without forwarding because a
-position never returns within two cycles, and the counter RAM tiles are driven from registers only. The paths and the
-margins of the earlier run are in `syn/README.rst`.
+position never returns within two cycles, and the counter RAM tiles are driven from registers only. The
+paths and the margins of the earlier run are in `syn/README.rst`.
 
 The RAM wrappers place every array above 4,096 bits in ASAP7 tiles through one shared tile grid
 (`fakeregfile_64x64` and `fakeregfile_128x64` for the one-read one-write RAMs, including the pointer
@@ -203,7 +203,7 @@ built, or a weakness found by a test, a review or reasoning.
 | HO pointer | A line that turns to noise reaches AU-LOP at its 8th noise frame, because every frame that is neither the active normal pointer nor AIS extends one run. This is stricter than G.783's separate counts for mixed sequences (4 invalid pointers, an NDF and 3 invalid pointers give LOP here). Until then the E1s carry noise, up to 219 bytes each, the last of them 9.02 frames after the noise began (`msp_on_lof`). After an upstream NDF with a pointer jump the E1s of that VC-4 go through TU-AIS and a store refill for about 8.5 frames, and a TU-12 increment in the following 3 multiframes is not followed, so with the increments 8 frames after the NDF E1 0 broke once per frame for 11 frames (`pointer_events_tu_close`, large build, expected failure). A third equal new pointer that moves the offset also discards the realigned container's bytes ahead of its J1. AU-LOP and AU-AIS are not told apart downstream of the pointer processor. The reference model's line parser still uses the older interpreter, without the run rule. |
 | Framer | A noisy line that also carries a payload framing word is never declared, because both candidates keep failing B1. More than three recurring payload words at the true offset can delay declaration. An errored STM-16 line took 4.09 frames in the framer's bench (the 4-frame target applies to clean streams). |
 | Section overhead | A receive reset alone clears the accepted K1 and K2 without a K1/K2 event, so `RX_K` can drop to zero without an interrupt. The B2 errors of an MS-AIS frame before acceptance are counted, so with a low threshold they can raise B2 excessive, and MSP SF, one frame before MS-AIS is declared. An M1 count from just before a signal fail is still sent in the first M1 after it, because the count belongs to a frame received before the fail. |
-| Desynchronizer | The overflow slip and leak rates other than the fastest are not tested. The desynchronizer's own bench with C-bit errors in most multiframes measures 0.307 UI peak-to-peak from frame 240 with the reset loop settings, and 0.184 UI with the bench's own acquisition settings. After an SNCP hand-over a residue under 1 UI is left to the loop, which leaves the settled jitter at +50 ppm between 0.19 and 0.25 UI (0.233 UI worst at the top level). |
+| Desynchronizer | Leak rates other than the fastest are checked against the model's leak steps, with the RTL equal to the model stamp for stamp, and not by phase against the source, and full absorption is run only at the fastest rate. The desynchronizer's own bench with C-bit errors in most multiframes measures 0.307 UI peak-to-peak from frame 240 with the reset loop settings, and 0.184 UI with the bench's own acquisition settings. After an SNCP hand-over a residue under 1 UI is left to the loop, which leaves the settled jitter at +50 ppm between 0.19 and 0.25 UI (0.233 UI worst at the top level). |
 | Mapper | An E1 that stops abruptly can cost one counted slip. An upstream that offers a byte one visit later than the specification allows leaves about 33 bits of margin from empty (estimate, not measured). |
 | Low-order | Recovery after a source change took up to 4.92 frames at STM-16 in the lane's bench. BIP-2 excessive and degraded use fixed 32-multiframe blocks rather than the G.783 statistical rule. LO UNEQ and PLM are SNCP signal fails whatever the AIS enables say. SNCP commands wait while a commit is busy. Under TIM or UNEQ consequent action the lane's marks can be set with `valid` low (nothing reads them). |
 | Protection spec | Through TU-12 pointers change without NDF at an MSP switch, so a downstream interpreter reads the change as a new pointer. Two commits in consecutive transmit frames can land in one receive frame when the transmit clock is faster, and the receive copy then skips the first one for a frame (the configuration proof assumes commits a receive frame apart). |

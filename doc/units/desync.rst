@@ -74,8 +74,9 @@ A beat whose position had a beat one or two cycles earlier would read a stale st
 present such a beat, so the destuffer has no forwarding, and the assertion ``a_position_spacing`` checks the
 spacing in every test. The position of a beat is its VC-4 slot together with the TU-12 of its VC-4 column.
 At N = 16 the beats of one slot are 16 cycles apart. At N = 1 each cycle carries at most one byte of the
-VC-4, in column order, and the columns of one TU-12 are 63 apart, so two beats of one position from one
-source are at least 63 cycles apart whatever the AU-4 pointer adjustments do with the H3 bytes. A new AU-4
+VC-4, in column order, and two bytes of one TU-12 lie at least 63 bytes apart in that order, so two beats of
+one position from one source are at least 63 cycles apart whatever the AU-4 pointer adjustments do with the
+H3 bytes. A new AU-4
 pointer starts the VC-4 again at J1, which is followed by eight columns without a TU-12 byte. A change of
 source, by an MSP switch or a commit of the VC-4 cross-connect map, takes effect at a frame start, within
 the section overhead of the first row, so the first beat from the new source comes at least ten cycles after
@@ -486,7 +487,7 @@ with the RTL byte for byte. The loop settings of the tests are ``acq_frames`` = 
      - N = 1, 259 frames
      - ``leak_rate`` steps from 0 to 7 at frame starts, each setting held for the shortest time in which its
        leak bit turns twice after the first visit, and eight E1s take one TU-12 increment or decrement each,
-       one before each setting. Byte-exact against the model, and in the model one leak step every
+       one before each setting takes effect. Byte-exact against the model, and in the model one leak step every
        2^leak_rate half frames. One E1 takes a decrement every fourth multiframe, so its store fills while
        the credit keeps the loop still: exactly one counted slip, at the model's cycle, a re-centre that skips
        bytes forward and repeats none, and contiguous data on either side.

@@ -460,6 +460,14 @@ class Tu12Receiver:
         self.now = 0
         self.ais = False
 
+    def restart(self):
+        """The TU-12 bytes stopped being contiguous, so the VC-12 restarts at the next V5 of the held pointer."""
+        self.assembler.reset()
+        self.last_bip = None
+        self.v1 = None
+        if self.interp.state == "NORM":
+            self.assembler.want(self.interp.value)
+
     def frame(self, phase, data):
         if np.all(data == 0xFF):
             self.ais = True
@@ -483,7 +491,9 @@ class Tu12Receiver:
                 self.assembler.reset()
                 return
             if self.event in ("ndf", "new") or not self.assembler.synced:
-                self.assembler.want(self.interp.value)
+                # an adjustment moves only the bytes from V3 on, so a V5 before V3 is still at the old pointer
+                target = before if self.event in ("inc", "dec") and before < 35 else self.interp.value
+                self.assembler.want(target)
             self._feed(payload, 0)
         elif phase == 2:
             if self.event == "dec":
@@ -528,6 +538,7 @@ class StmParser:
         self.vc4_count = [0] * n
         self.last_b3 = [None] * n
         self.phase = [None] * n
+        self.broken = [False] * n
         self.h4_errors = [0] * n
         self.b3_errors = [[] for _ in range(n)]
         self.c2 = [[] for _ in range(n)]
@@ -599,6 +610,8 @@ class StmParser:
             return {"h1": h1, "h2": h2, "state": state, "event": event, "value": None}
         value = self.au[slot].value
         if event in ("ndf", "new") or not self.vc4[slot].synced:
+            if event in ("ndf", "new") and self.vc4[slot].synced and value != before:
+                self._tu_break(slot)
             self.vc4[slot].want(unit * value)
             self.last_b3[slot] = None
         if event == "dec":
@@ -608,6 +621,14 @@ class StmParser:
         else:
             self._vc4_feed(slot, frame[positions[:split]], 0)
         return {"h1": h1, "h2": h2, "state": state, "event": event, "value": value, "before": before}
+
+    def _tu_break(self, slot):
+        """A jump of the AU-4 pointer drops the VC-4s around it, so no TU-12 byte stream runs on across it."""
+        self.broken[slot] = True
+        self.phase[slot] = None
+        for local in range(63):
+            if slot * 63 + local in self.tu:
+                self.tu[slot * 63 + local].restart()
 
     def _vc4_feed(self, slot, data, first_offset):
         for vc4 in self.vc4[slot].feed(data, first_offset):
@@ -625,6 +646,10 @@ class StmParser:
         self.vc4_frames[slot].append(len(self.records))
         h4 = int(poh[5])
         phase = self.phase[slot]
+        # the first VC-4 after a jump takes its phase from its own H4, which announces the next one
+        if phase is None and self.broken[slot]:
+            phase = (h4 - 1) % 4
+            self.broken[slot] = False
         if phase is not None and self.tu12:
             for local in range(63):
                 pos = slot * 63 + local

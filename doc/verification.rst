@@ -150,6 +150,12 @@ E1s active on every slot. Known failures are marked ``xfail`` with their reason 
      - 1, 16
      - AU-4 increment in the frame after an NDF, AU-4 and TU-12 adjustments in one frame, an H4 sequence
        error
+   * - ``pointer_events_tu_sweep``, ``pointer_events_tu_sweep_east``
+     - 1
+     - Four AU-4 NDFs with pointer jumps on the line that carries the E1s (west, then east through copy B), and
+       TU-12 increments and decrements on 34 E1s, one E1 for each kind and each gap of 0 to 16 frames after an
+       NDF. Every E1 is all-ones or its source bits in order, with at most one skip of at most two C-12
+       multiframes per NDF. Expected failures.
    * - ``msp_switch``
      - 1, 16
      - Working line lost in the middle of a TU-12 multiframe, MSP moves within one frame and the E1s resume

@@ -712,6 +712,247 @@ async def pointer_event_run(dut, tu_gap):
     assert max(hits) == 0, f"{max(hits)} errored bytes before an NDF jump"
 
 
+class TuSweep:
+    """Upstream AU-4 NDFs, each followed by TU-12 increments and decrements on fresh E1s.
+
+    The gap of an adjustment is the number of frames from the frame that carries the NDF to the frame that
+    carries V1 of the adjusted multiframe. A TU-12 pointer word starts in multiframe phase 0, so one NDF reaches
+    the gaps of one residue modulo 4 only. Each NDF is therefore placed on a frame whose first new VC-4 starts
+    a residue not yet covered, and it takes every gap of that residue up to the last. Every pointer an NDF sets
+    is below 435, so the new VC-4 and its first row, which holds the V1 bytes, lie in the frame of the NDF.
+    Each E1 takes one adjustment and the NDFs are at least 20 frames apart, so the sender keeps the spacing
+    between pointer changes that G.707 asks for at both levels.
+    """
+
+    def __init__(self, builder, pairs, pointers, clock, start, last_gap=16, spacing=20):
+        self.builder = builder
+        self.au4 = builder.au4s[0]
+        self.vc4 = builder.vc4s[0]
+        self.todo = dict(pairs)
+        self.pointers = list(pointers)
+        self.clock = clock
+        self.start = start
+        self.last_gap = last_gap
+        self.spacing = spacing
+        self.residues = {g % 4 for g, _ in self.todo}
+        self.ndfs = []
+        self.sent = {}
+        self.queued = {}
+        self.first_new = None
+        build_frame = builder.next_frame
+        make_vc4 = self.vc4.next
+        restart = self.au4.stream.restart
+
+        def next_frame():
+            self._plan_ndf(builder.number)
+            self.queued[builder.number] = self.clock()
+            return build_frame()
+
+        def vc4_next():
+            self._plan_tu(self.vc4.number)
+            return make_vc4()
+
+        def stream_restart(offset):
+            self.first_new = None
+            restart(offset)
+            self.first_new = self.vc4.number
+
+        builder.next_frame = next_frame
+        self.vc4.next = vc4_next
+        self.au4.stream.restart = stream_restart
+
+    def _plan_ndf(self, frame):
+        if not self.pointers or frame < self.start:
+            return
+        if self.ndfs and frame < self.ndfs[-1][0] + self.spacing:
+            return
+        # the container whose start the NDF skips is the next one made, unless the old pointer puts a VC-4 start
+        # in rows 0 to 2, whose container is made while those rows are built
+        headless = self.vc4.number + (1 if 3 * self.au4.pointer > 1566 else 0)
+        residue = -self.vc4.phase_of(headless + 1) % 4
+        if residue not in self.residues:
+            return
+        pointer = self.pointers.pop(0)
+        assert pointer < 435
+        self.residues.discard(residue)
+        self.au4.script("ndf", pointer)
+        self.ndfs.append((frame, pointer, residue))
+
+    def _plan_tu(self, number):
+        if self.first_new is None or self.vc4.phase_of(number) != 0:
+            return
+        gap = number - self.first_new
+        frame, _, residue = self.ndfs[-1]
+        assert gap < 0 or gap > self.last_gap or gap % 4 == residue, f"NDF at frame {frame} starts the wrong phase"
+        for kind in ("inc", "dec"):
+            e = self.todo.pop((gap, kind), None)
+            if e is not None:
+                self.builder.script_tu(e, kind)
+                self.sent[e] = (kind, gap, len(self.ndfs) - 1, frame + gap)
+
+    def done(self):
+        return not self.todo and self.ndfs and self.builder.number > self.ndfs[-1][0] + self.last_gap + 3
+
+
+def junction(byte, source, end, resume):
+    """A byte whose first bits end one run and whose last bits lead into the next, with nothing between."""
+    bits = np.unpackbits(np.array([byte], np.uint8))
+    for split in range(9):
+        head = source.bits(end, split)
+        tail = source.bits(resume - (8 - split), 8 - split) if resume >= 8 - split else None
+        if tail is not None and resume - (8 - split) >= end + split and np.array_equal(bits[:split], head) \
+                and np.array_equal(bits[split:], tail):
+            return True
+    return False
+
+
+def sweep_check(cycles, data, source, ndf_cycles, loss_limit):
+    """Cut one E1's egress into runs of source bits and name every fault against the bit integrity rule.
+
+    Runs may be separated by all-ones bytes (a defect) or by one byte that joins two runs. A run that starts
+    further on in the source than the last one ended has lost bits, which is allowed across all-ones, and
+    without all-ones only as the loss of one upstream NDF, at most once per NDF and at most loss_limit bits.
+    Returns the runs, the losses (cycle, bits, with all-ones) and the faults.
+    """
+    from top_cases_protection import data_segments
+
+    data = np.asarray(data, np.uint8)
+    runs, stray = data_segments(data, source)
+    tail = data.size - 8
+    stray = set(i for i in stray if i < tail)
+    faults = []
+    losses = []
+    used = set()
+    if runs:
+        early = [i for i in stray if i < runs[0][0]]
+        if early:
+            faults.append(f"{len(early)} bytes before the first run are neither all-ones nor source bits")
+    for a, b in zip(runs, runs[1:]):
+        # a run that broke inside a byte counts only its whole bytes, unless all-ones fill the rest of that byte
+        end = a[2] + min(a[3], 8 * (a[1] - a[0]))
+        between = range(a[1], b[0])
+        ones = [i for i in between if data[i] == 0xFF]
+        odd = [i for i in between if data[i] != 0xFF]
+        when = int(cycles[b[0]])
+        if b[2] < end:
+            faults.append(f"cycle {when}: repeats {end - b[2]} bits (source bit {b[2]} after {end})")
+            continue
+        if odd and not (len(odd) == 1 and not ones and junction(data[odd[0]], source, end, b[2])):
+            faults.append(f"cycle {int(cycles[odd[0]])}: {len(odd)} bytes are neither all-ones nor source bits")
+            continue
+        lost = b[2] - end - (8 if odd else 0)
+        if lost <= 0 and not ones:
+            continue
+        losses.append((when, lost, bool(ones)))
+        if ones:
+            continue
+        before = [k for k, c in enumerate(ndf_cycles) if c < when]
+        if not before or before[-1] in used:
+            faults.append(f"cycle {when}: {lost} bits lost without all-ones and not after a fresh NDF")
+        elif lost > loss_limit:
+            faults.append(f"cycle {when}: {lost} bits lost at an NDF, more than {loss_limit}")
+        else:
+            used.add(before[-1])
+    after = sorted(i for i in stray if runs and i >= runs[-1][1])
+    if after:
+        faults.append(f"cycle {int(cycles[after[0]])}: {len(after)} bytes after the last run are neither all-ones "
+                      f"nor source bits")
+    if not runs:
+        faults.append("no source bits at all")
+    return runs, losses, faults
+
+
+def resume_after(cycles, runs, instant, until):
+    """Frames from the instant to the first run that starts after it and before until, 0 if none starts."""
+    later = [r for r in runs if instant < cycles[r[0]] < until]
+    return (cycles[later[0][0]] - instant) / FC if later else 0.0
+
+
+@cocotb.test()
+async def pointer_events_tu_sweep(dut):
+    """TU-12 increments and decrements 0 to 16 frames after an AU-4 NDF, every E1 bit-exact or all-ones.
+
+    With no declared defect on its path an E1 carries its bits once and in order, and while its lane cannot
+    deliver the TU-12 it carries all-ones. An upstream NDF with a pointer jump loses the rest of the interrupted
+    VC-4 and the container whose start was never sent, so an E1 may skip forward once per NDF. The NDF counter
+    must count every NDF. Timing is logged and not held to a figure, because the specification gives none.
+    """
+    await tu_sweep_run(dut, "w")
+
+
+@cocotb.test()
+async def pointer_events_tu_sweep_east(dut):
+    """As pointer_events_tu_sweep, with the E1s and the NDFs on the east line, so the E1s follow copy B."""
+    await tu_sweep_run(dut, "e")
+
+
+async def tu_sweep_run(dut, port):
+    h, apb, host = await bring_up(dut, rx_w_ppm=5.0, rx_e_ppm=-5.0)
+    active = active_e1s()
+    west = e1_sources(151, active)
+    pointers = {e: (13 * e) % 140 for e in active}
+    # the other line carries no TU-12, so its lane stays in TU-LOP and no SNCP switch can skip or repeat the
+    # differential delay of two copies
+    carried = StmBuilder(N, west, pointers=None if port == "w" else [520] * N, tu_pointers=pointers,
+                         j0_text="CPD WEST" if port == "w" else "CPD EAST")
+    empty = StmBuilder(N, {}, pointers=[520] * N if port == "w" else None,
+                       j0_text="CPD EAST" if port == "w" else "CPD WEST")
+    builder_w, builder_e = (carried, empty) if port == "w" else (empty, carried)
+    swept = [(5 * i + 1) % 63 for i in range(34)]
+    pairs = {(i // 2, "inc" if (i + i // 2) % 2 else "dec"): e for i, e in enumerate(swept)}
+    sweep = TuSweep(carried, pairs, (100, 340, 30, 260), h.cycle, start=60)
+    h.play_line("w", builder_w, BitShifter(3))
+    h.play_line("e", builder_e, BitShifter(5))
+    counter = host.counters.ptr_ndf(0 if port == "w" else 1, 0)
+    h.start_capture(keep_lines=False)
+    await h.run_frames(24)
+    before = await host.counter(counter)
+    while not sweep.done():
+        await h.run_frames(1)
+    await h.run_frames(24)
+    after = await host.counter(counter)
+    h.stop()
+
+    assert not sweep.todo, f"adjustments never sent: {sorted(sweep.todo)}"
+    assert after - before == len(sweep.ndfs), f"{after - before} NDFs counted, {len(sweep.ndfs)} sent"
+    # a line frame starts one frame after it is queued, behind the one frame the harness buffers
+    starts = {frame: cycle + FC for frame, cycle in sweep.queued.items()}
+    ndf_cycles = [starts[frame] for frame, _, _ in sweep.ndfs]
+    dut._log.info("NDFs (frame, pointer, gap residue): " + ", ".join(f"{f} {p} {r}" for f, p, r in sweep.ndfs))
+    # the NDF drops less than two frames of each TU-12 and the E1 restarts at the next V5, so it loses at most
+    # the data of two C-12 multiframes, plus one byte where a joining byte ends in ones
+    loss_limit = 2 * 1025 + 8
+    faults = []
+    rows = []
+    for e in active:
+        cycles, data, _ = h.egress_bytes(e)
+        runs, losses, found = sweep_check(cycles, data, west[e], ndf_cycles, loss_limit)
+        warm = cycles >= ndf_cycles[0] - 4 * FC
+        ones = float(np.count_nonzero(data[warm] == 0xFF)) / 32
+        line = f"E1 {e:2d}"
+        if e in sweep.sent:
+            kind, gap, index, frame = sweep.sent[e]
+            instant = starts[frame]
+            until = ndf_cycles[index + 1] if index + 1 < len(ndf_cycles) else cycles[-1]
+            rows.append((e, kind, gap, ones, resume_after(cycles, runs, ndf_cycles[index], until),
+                         resume_after(cycles, runs, instant, until)))
+            line += f" TU-12 {kind} gap {gap:2d} (V1 in frame {frame})"
+        dut._log.info(f"{line}: {ones:.1f} frames all-ones, losses (cycle, bits, all-ones) {losses}")
+        if runs and runs[-1][1] < data.size - 8:
+            found.append(f"all-ones at the end of the run, {data.size - runs[-1][1]} bytes")
+        faults += [f"{line}: {f}" for f in found]
+    for e, kind, gap, ones, after_ndf, after_tu in sorted(rows, key=lambda r: (r[2], r[1])):
+        dut._log.info(f"gap {gap:2d} {kind}: E1 {e:2d} all-ones {ones:.1f} frames, data resumed {after_ndf:.2f} "
+                      f"frames after the NDF and {after_tu:.2f} after the V1 frame")
+    worst = max(rows, key=lambda r: r[3])
+    dut._log.info(f"TU-12 sweep: worst all-ones span {worst[3]:.1f} frames (E1 {worst[0]}, {worst[1]} gap "
+                  f"{worst[2]}), latest resume {max(r[4] for r in rows):.2f} frames after the NDF, "
+                  f"{max(r[5] for r in rows):.2f} after the V1 frame, {len(faults)} faults")
+    for fault in faults:
+        dut._log.info(fault)
+    assert not faults, f"{len(faults)} faults, first {faults[0]}"
+
+
 @cocotb.test()
 async def msp_switch(dut):
     """Working line lost in the middle of a TU-12 multiframe; MSP moves and the E1s resume within 8 frames."""

@@ -934,7 +934,9 @@ async def tu_sweep_run(dut, port):
             kind, gap, index, frame = sweep.sent[e]
             instant = starts[frame]
             until = ndf_cycles[index + 1] if index + 1 < len(ndf_cycles) else cycles[-1]
-            rows.append((e, kind, gap, ones, resume_after(cycles, runs, ndf_cycles[index], until),
+            window = (cycles >= ndf_cycles[index]) & (cycles < until)
+            span = float(np.count_nonzero(data[window] == 0xFF)) / 32
+            rows.append((e, kind, gap, span, resume_after(cycles, runs, ndf_cycles[index], until),
                          resume_after(cycles, runs, instant, until)))
             line += f" TU-12 {kind} gap {gap:2d} (V1 in frame {frame})"
         dut._log.info(f"{line}: {ones:.1f} frames all-ones, losses (cycle, bits, all-ones) {losses}")
@@ -942,10 +944,10 @@ async def tu_sweep_run(dut, port):
             found.append(f"all-ones at the end of the run, {data.size - runs[-1][1]} bytes")
         faults += [f"{line}: {f}" for f in found]
     for e, kind, gap, ones, after_ndf, after_tu in sorted(rows, key=lambda r: (r[2], r[1])):
-        dut._log.info(f"gap {gap:2d} {kind}: E1 {e:2d} all-ones {ones:.1f} frames, data resumed {after_ndf:.2f} "
-                      f"frames after the NDF and {after_tu:.2f} after the V1 frame")
+        dut._log.info(f"gap {gap:2d} {kind}: E1 {e:2d} all-ones {ones:.1f} frames after its NDF, data resumed "
+                      f"{after_ndf:.2f} frames after the NDF and {after_tu:.2f} after the V1 frame")
     worst = max(rows, key=lambda r: r[3])
-    dut._log.info(f"TU-12 sweep: worst all-ones span {worst[3]:.1f} frames (E1 {worst[0]}, {worst[1]} gap "
+    dut._log.info(f"TU-12 sweep: longest all-ones after an NDF {worst[3]:.1f} frames (E1 {worst[0]}, {worst[1]} gap "
                   f"{worst[2]}), latest resume {max(r[4] for r in rows):.2f} frames after the NDF, "
                   f"{max(r[5] for r in rows):.2f} after the V1 frame, {len(faults)} faults")
     for fault in faults:

@@ -750,7 +750,7 @@ event of the group is set and enabled by its mask, and ``irq`` is high while any
      - Receive clock stopped
      - level
    * - 16
-     - K1/K2 accepted value changed (``rpt_i[l].k_change``)
+     - K1/K2 accepted value changed (a report that changes ``RX_K``, or ``rpt_i[l].k_change``)
      - pulse
    * - 17
      - S1 accepted value changed
@@ -850,7 +850,9 @@ later, so a read made after a K1/K2, S1 or J0 event returns the new value. In ``
 are accepted together with K1, and bits 10:8 are K2 bits 6 to 8 from their own filter. A report updates
 ``RX_OW`` only when it carries the E1, F1 and E2 bytes of its frame (``ow_valid``), and the orderwire event
 is raised when the new set differs from the one held. No report arrives while a line has no frame
-alignment, and the registers then keep their last values. They are zero after a transmit reset.
+alignment, and the registers then keep their last values. They are zero after a transmit reset. The K1/K2
+event is raised by a report whose K1 and K2 differ from ``RX_K`` as well as by one with ``k_change``, so the
+first report after a receive reset raises it when it clears a non-zero ``RX_K``.
 
 ``RX_J0`` and ``J2_RX`` each have a read buffer. A read of word 0 copies the whole current trace into the
 buffer and returns bytes 0 to 3, and reads of words 1 to 3 return bytes of the buffer. Software that reads

@@ -4,6 +4,7 @@ import top_sim
 
 SMALL = [
     ("section_status", 140),
+    ("k_after_rx_reset", 60),
     ("tx_k_overrides", 80),
     ("j2_crc", 700),
 ]

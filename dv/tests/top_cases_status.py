@@ -3,6 +3,7 @@ import sys
 from pathlib import Path
 
 import cocotb
+from cocotb.triggers import First, RisingEdge, Timer
 
 DV = Path(__file__).resolve().parents[1]
 sys.path.insert(0, str(DV))
@@ -13,10 +14,10 @@ import regs  # noqa: E402
 from model import BitShifter, tpos_triple, trace_frame  # noqa: E402
 from model.sdh import Geometry  # noqa: E402
 from model.traces import TracePlan, accepted_traces, crc_ok, spoil_crc, tim_changes  # noqa: E402
-from top_cases import bring_up  # noqa: E402
+from top_cases import access_after, bring_up  # noqa: E402
 from top_cases_section import (  # noqa: E402
-    LINE_J0_CHANGE, LINE_K_CHANGE, LO_TIM, TBL_J2_EXP, ScriptedLine, accepted_changes, frame_tick, j0_changes,
-    line_mask, lo_word, playing, tx_ctrl_word, two_line_traffic, until_frame,
+    PERIOD_PS, LINE_J0_CHANGE, LINE_K_CHANGE, LO_TIM, TBL_J2_EXP, ScriptedLine, accepted_changes, frame_tick,
+    j0_changes, line_mask, lo_word, playing, sim_frames, tx_ctrl_word, two_line_traffic, until_frame,
 )
 
 N = int(os.environ.get("CPD_N", "1"))
@@ -186,6 +187,78 @@ async def section_status(dut):
         expected_j1 = bytes(model.vc4s[0].j1)
         assert j1[line] == expected_j1, f"line {name} J1 read {j1[line]!r}, sent {expected_j1!r}"
     dut._log.info(f"interrupts serviced in received frames {irq_frames}; J1 traces read back byte-exact")
+
+
+async def next_irq(dut, frames):
+    """Frames waited for the next rise of irq, or None when it stays low."""
+    start = playing(dut, "e")
+    rise = RisingEdge(dut.irq)
+    if await First(rise, Timer(round(frames * FC * PERIOD_PS), "ps")) is rise:
+        await RisingEdge(dut.tx_clk)
+        return playing(dut, "e") - start
+    return None
+
+
+@cocotb.test()
+async def k_after_rx_reset(dut):
+    """A west receive reset alone in mid-traffic: RX_K drops to zero with a K1/K2 event and irq, then returns."""
+    h, apb, host = await bring_up(dut)
+    west = ScriptedLine(N, {}, j0_text="CPD WEST")
+    east = ScriptedLine(N, {}, j0_text="CPD EAST")
+    h.play_line("w", west, BitShifter(3))
+    h.play_line("e", east, BitShifter(5))
+    for line in (0, 1):
+        await apb.write(line_mask(line), LINE_K_CHANGE)
+    await apb.write(IRQ_ENABLE, 0b11)
+    await until_frame(dut, 6, "e")
+    west.at(west.number + 1, k1=0xC1, k2=0x15)
+    east.at(east.number + 1, k1=0x21, k2=0x15)
+    await until_frame(dut, playing(dut, "e") + 8, "e")
+
+    # both lines hold a non-zero RX_K
+    held = {}
+    for line, model in ((0, west), (1, east)):
+        k_model = accepted_k([e for e in model.log if e["number"] >= 4])
+        assert k_model and k_model[-1][1], f"line {line}: model accepted no K1/K2 ({k_model})"
+        held[line] = k_model[-1][1]
+        value = await apb.read(rx_k(line))
+        assert value == held[line], f"line {line} RX_K 0x{value:04x}, model 0x{held[line]:04x}"
+        await apb.write(regs.line_evt(line), 0xFFFFFFFF)
+    await RisingEdge(dut.tx_clk)
+    assert not int(dut.irq.value), "irq high with every event cleared"
+
+    # west reset alone for a frame, read RX_K in the first cycle after it
+    dut.rx_w_rst_n.value = 0
+    await sim_frames(1)
+    irq_in_reset = int(dut.irq.value)
+    rdata, slverr, waited = await access_after(dut, apb, ("rx_w_clk", "rx_w_rst_n"), rx_k(0))
+    assert not slverr, "RX_K read in the first cycle after the west receive reset refused"
+    assert rdata == held[0], f"RX_K 0x{rdata:04x} before any report after the reset, held 0x{held[0]:04x}"
+    assert not irq_in_reset, "K1/K2 interrupt while the west receive domain was in reset"
+
+    # first report after the reset: RX_K zero, with the event
+    frames = await next_irq(dut, 8)
+    assert frames is not None, "no interrupt within 8 frames of the west receive reset"
+    events = await apb.read(regs.line_evt(0))
+    value = await apb.read(rx_k(0))
+    dut._log.info(f"irq {frames} frames after the reset: LINE_EVT 0x{events:x}, RX_K 0x{value:04x}")
+    assert events & LINE_K_CHANGE, f"irq without the K1/K2 event, LINE_EVT 0x{events:x}"
+    assert value == 0, f"RX_K 0x{value:04x} at the first K1/K2 event after the reset, expected zero"
+    await apb.write(regs.line_evt(0), LINE_K_CHANGE)
+    await RisingEdge(dut.tx_clk)
+    assert not int(dut.irq.value), "irq stays high after the event is cleared"
+
+    # acceptance after three frames brings the value back with a second event
+    again = await next_irq(dut, 8)
+    assert again is not None, "no K1/K2 event when the west line accepted its K1/K2 again"
+    events = await apb.read(regs.line_evt(0))
+    value = await apb.read(rx_k(0))
+    dut._log.info(f"irq {again} frames later: LINE_EVT 0x{events:x}, RX_K 0x{value:04x}")
+    assert events & LINE_K_CHANGE and value == held[0], f"RX_K 0x{value:04x} after re-acceptance"
+    east_events = await apb.read(regs.line_evt(1))
+    assert not east_events & LINE_K_CHANGE, "K1/K2 event on the east line, which was not reset"
+    assert await apb.read(rx_k(1)) == held[1], "east RX_K changed"
+    h.stop()
 
 
 @cocotb.test()

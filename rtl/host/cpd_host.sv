@@ -137,6 +137,7 @@ module cpd_host
   logic                           rxsec_hit;
   data_t                          rxsec_rdata;
   logic                           do_read;
+  logic         [            1:0] k_change;
   logic         [            1:0] ow_change;
   logic                           j2_change;
   data_t                          cnt_status;
@@ -398,6 +399,7 @@ module cpd_host
       .rd_i       (do_read),
       .hit_o      (rxsec_hit),
       .rdata_o    (rxsec_rdata),
+      .k_change_o (k_change),
       .ow_change_o(ow_change),
       .j2_change_o(j2_change)
   );
@@ -408,6 +410,7 @@ module cpd_host
       .status_i     (status_i),
       .rpt_valid_i  (rpt_valid_i),
       .rpt_i        (rpt_i),
+      .k_change_i   (k_change),
       .ow_change_i  (ow_change),
       .j2_change_i  (j2_change),
       .commit_done_i(commit_done),

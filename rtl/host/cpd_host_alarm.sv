@@ -6,6 +6,7 @@ module cpd_host_alarm
     input  cpd_status_t                     status_i,
     input  logic                            rpt_valid_i  [2],
     input  cpd_rx_report_t                  rpt_i        [2],
+    input  logic           [           1:0] k_change_i,
     input  logic           [           1:0] ow_change_i,
     input  logic                            j2_change_i,
     input  logic                            commit_done_i,
@@ -76,7 +77,7 @@ module cpd_host_alarm
       line_level[l][8] = status_i.rx_reset[l];
       line_level[l][9] = status_i.clk_dead[l];
       line_pulse[l] = '0;
-      line_pulse[l][16] = rpt_valid_i[l] && rpt_i[l].k_change;
+      line_pulse[l][16] = (rpt_valid_i[l] && rpt_i[l].k_change) || k_change_i[l];
       line_pulse[l][17] = rpt_valid_i[l] && rpt_i[l].s1_change;
       line_pulse[l][18] = rpt_valid_i[l] && rpt_i[l].j0_change;
       line_pulse[l][19] = status_i.dcc_ovf[l][0];

@@ -78,7 +78,8 @@ Each unit document lists the checks of its own tests in detail. Tests marked 1, 
      - 1, 16
      - Per-E1 tables and the add inverse table against a table model, duplicate refusal, lookups across a
        bank flip, the SNCP selector with hold-off, WTR and commands, both timers across their full range and
-       counter wrap, command reads that meet an evaluation
+       counter wrap, command reads that meet an evaluation, hold-off started by SD and running under each
+       command, and WTR stopped by SD and by each command, checked against the request table
    * - ``test_desync.py``
      - 1, 16
      - Destuffing and the NCO loop bit-exact against the model at offsets up to 50 ppm, the leak, squelch, the
@@ -257,6 +258,12 @@ E1s active on every slot. Known failures are marked ``xfail`` with their reason 
      - 1
      - A request, bridge and release K1/K2 sequence and S1 read after each interrupt, the orderwire sets and
        their sticky flag against the model, J0 and the J1 traces of both lines read back byte-exact
+   * - ``k_after_rx_reset``
+     - 1
+     - A west receive reset alone in traffic with both lines' K1/K2 accepted. ``RX_K`` read in the first
+       cycle after the reset still holds the accepted value, the first report after it raises the K1/K2
+       event and ``irq`` with ``RX_K`` zero, the re-accepted value comes back with a second event, and the
+       east line sees no event
    * - ``tx_k_overrides``
      - 1
      - Host K1 and K2 on both ports, MS-RDI forced and automatic and forced MS-AIS, each with its release
@@ -286,9 +293,11 @@ Cover points
 
 The cover points are ``cover property`` statements at the end of the top-level harness, and for the three
 slip points also in the testbenches of their units (``dv/unit/cpd_hopp_tb.sv``, ``dv/unit/tb_desync.sv`` and
-``dv/unit/cpd_mapper_tb.sv``).
-The harness looks into the design through hierarchical references, so the RTL carries none of them. A point
-is hit when it fires at least once in any run of a coverage measurement, in any file that declares it.
+``dv/unit/cpd_mapper_tb.sv``). The harness looks into the design through hierarchical references. The
+points of the SNCP timers under SD and under commands are the exception. They need the selector's own
+pipeline state, so they sit in the ```ifndef SYNTHESIS`` block at the end of ``cpd_sncp_sel`` and fire in
+the unit testbench as well as at the top level. A point is hit when it fires at least once in any run of a
+coverage measurement, in any file that declares it.
 
 Most points probe nets declared in ``cpd_top``. Where the top level shows no signal for an event, the harness
 follows it with a small observer of its own. The J2 CRC-7 is computed from the VC-12 beats of the selected
@@ -387,6 +396,20 @@ The group points exist in both builds but can fire only in the large build.
      - A revertive E1 returns to copy A at least ``wtr_frames`` - 1 frames after its first evaluation on B
        without SF, or SF on copy A returns while it waits
      - ``sncp_wtr_interrupted``
+   * - ``cp_sncp_holdoff_sd_started``, ``cp_sncp_holdoff_sd_expired``
+     - A non-zero hold-off of a copy starts, or expires, with SD and no SF on that copy
+     - ``sncp_timer_requests`` (``test_vc12_xc.py``)
+   * - ``cp_sncp_holdoff_forced``, ``cp_sncp_holdoff_manual``, ``cp_sncp_holdoff_lockout``,
+       ``cp_sncp_holdoff_clear``
+     - An evaluation with a non-zero hold-off running on either copy sees a forced (to A or B), manual (to A
+       or B) or lockout command, or a newly written clear command
+     - ``sncp_timer_requests`` (``test_vc12_xc.py``)
+   * - ``cp_sncp_wtr_sd``
+     - SD after hold-off on either copy reaches an E1 whose wait-to-restore runs
+     - ``sncp_timer_requests`` (``test_vc12_xc.py``)
+   * - ``cp_sncp_wtr_forced``, ``cp_sncp_wtr_manual``, ``cp_sncp_wtr_lockout``, ``cp_sncp_wtr_clear``
+     - A forced, manual, lockout or newly written clear command reaches an E1 whose wait-to-restore runs
+     - ``sncp_timer_requests``, and ``sncp_selector`` for the clear (``test_vc12_xc.py``)
    * - ``cp_msp_wtr_expired``, ``cp_msp_wtr_interrupted``
      - A revertive MSP selector returns to working after ``wtr_frames`` frame starts without a request, or a
        request arrives while it waits on protection
@@ -431,11 +454,13 @@ below.
    * - Cover points
      - The ``cp_`` names in the table above, read from the user points of the data files
 
-The target is 90 % of lines and 90 % of branches in total. A figure below the target is printed as
-``NOT MET`` and stays in the known issues. ``make coverage`` fails only when it cannot produce figures: no
-data file, a data line it cannot parse, a failed merge, a cover point of the table missing from the data, a
-malformed exclusion, or a test run that pytest itself reports as interrupted or broken (exit status above 1).
-Failed tests are reported but do not stop the report, because ``make test`` is where they fail.
+The target is 90 % of lines and 90 % of branches in total, and every cover point of the table must be hit.
+The report exits with status 1 when a figure is below the target (printed as ``NOT MET``), when a cover
+point of the table is not hit or is absent from the data, and when it cannot produce figures: no data file,
+a data line it cannot parse, a failed merge or a malformed exclusion. ``make coverage`` and
+``make coverage-report`` fail with it, and so does a test run that pytest itself reports as interrupted or
+broken (exit status above 1). Failed tests are reported but do not stop the report, because ``make test`` is
+where they fail. A report over part of the suite therefore fails on the points that only other tests hit.
 
 The report has two options for finding gaps. ``--files`` adds one row per file, and
 ``--missed 'rtl/hopp/*'`` lists the lines and branches never hit in the matching files.
@@ -708,6 +733,7 @@ Known issues
        ``test_top_concat.py`` are marked ``xfail`` with their reasons. They still run to their end or first
        failure, and their partial runs count in the figures.
    * - Observers behind some cover points
-     - The SNCP timer points take SF from TU-AIS, TU-LOP, UNEQ, PLM and TIM only, so SD, commands and a
-       disabled drop are not followed. ``cp_tx_ms_rdi_auto`` also fires at the start of most cases, because a
-       receive line that is not yet in frame shows LOS or LOF.
+     - The harness points of the SNCP timers take SF from TU-AIS, TU-LOP, UNEQ, PLM and TIM only, and a
+       disabled drop is not followed. SD and commands are followed by the selector's own points.
+       ``cp_tx_ms_rdi_auto`` also fires at the start of most cases, because a receive line that is not yet in
+       frame shows LOS or LOF.

@@ -297,6 +297,12 @@ readbacks and lookups.
        Each timer must end between its setting and its setting plus one rotation. The harness input
        ``frame_step`` advances the frame count by that many frames every cycle, so a run of 10^8 frames takes
        a few thousand cycles, and the last rotations before each expiry run at one frame per cycle.
+   * - ``sncp_timer_requests``
+     - A 3-frame hold-off started and ended by SD alone, an 8-frame hold-off on A started under forced to B
+       and still running under manual to A, lockout and a clear, then ending on A's SF, and wait-to-restore
+       stopped by SD on A, by SD on B and by each command. After each step the selection and squelch
+       are checked against a model of the request table and the hold-off, and the readback against its SF,
+       SD and wait-to-restore flags.
 
 Measured at ``N`` = 1, where a rotation is 63 cycles and so 63 frames of the fast count:
 

@@ -1,5 +1,9 @@
 #!/usr/bin/env python3
-"""Merge the coverage data of a coverage run and print line, branch and cover point figures."""
+"""Merge the coverage data of a coverage run and print line, branch and cover point figures.
+
+Exits with 1 when a figure is below its target, a cover point of the test plan is not hit, or the report
+cannot run.
+"""
 
 import argparse
 import csv
@@ -251,6 +255,8 @@ def main():
 
     line_pct = percent(total[0], total[1])
     branch_pct = percent(total[2], total[3])
+    failures = [f"{name} coverage {value:.2f}% below {args.target:.0f}%"
+                for name, value in (("line", line_pct), ("branch", branch_pct)) if value < args.target]
     print(f"\nline coverage   {line_pct:6.2f}% against a target of {args.target:.0f}%: "
           f"{'met' if line_pct >= args.target else 'NOT MET'}")
     print(f"branch coverage {branch_pct:6.2f}% against a target of {args.target:.0f}%: "
@@ -261,15 +267,16 @@ def main():
     if not plan:
         raise CannotRun(f"no cover points listed in {args.plan}")
     absent = [name for name in plan if name not in covers]
-    if absent:
-        raise CannotRun("cover points of the plan missing from the coverage data: " + ", ".join(absent))
     print(f"\n{'cover point':36s} {'hits':>8s}")
     for name in plan:
-        print(f"{name:36s} {covers[name]:8d}")
-    unhit = [name for name in plan if not covers[name]]
+        print(f"{name:36s} {covers[name] if name in covers else 'absent':>8}")
+    unhit = [name for name in plan if not covers.get(name)]
     print(f"cover points hit: {len(plan) - len(unhit)} of {len(plan)}")
     for name in unhit:
-        print(f"cover point not hit: {name}")
+        print(f"cover point not hit: {name}" + (" (absent from the coverage data)" if name in absent else ""))
+    if unhit:
+        failures.append(f"{len(unhit)} of the plan's {len(plan)} cover points not hit, {len(absent)} of them "
+                        "absent from the coverage data")
     extra = sorted(set(covers) - set(plan))
     if extra:
         print("cover points outside the plan: " + ", ".join(extra))
@@ -280,7 +287,9 @@ def main():
             if fnmatch.fnmatch(rel, args.missed):
                 entries = sorted(missed[rel], key=lambda e: (int(e.split()[1].split(":")[0]), e))
                 print(f"{rel}: " + ", ".join(entries))
-    return 0
+    for failure in failures:
+        print(f"coverage target not met: {failure}", file=sys.stderr)
+    return 1 if failures else 0
 
 
 if __name__ == "__main__":

@@ -43,6 +43,21 @@ def pack_cfg(holdoff=0, wtr=0, revertive=0, sd_enable=0, tim_sf=0):
     return (holdoff << 27) | (wtr << 3) | (revertive << 2) | (sd_enable << 1) | tim_sf
 
 
+def sncp_request(cmd, sf_a, sf_b, sd_a, sd_b, sel_b):
+    """Copy asked for by the highest request (1 = B), or None without a request, after hold-off."""
+    if cmd == LOCKOUT or sf_b:
+        return 0
+    if cmd in (FORCED_B, FORCED_A):
+        return int(cmd == FORCED_B)
+    if sf_a:
+        return 1
+    if sd_a or sd_b:
+        return sel_b if sd_a and sd_b else int(sd_a)
+    if cmd in (MANUAL_B, MANUAL_A):
+        return int(cmd == MANUAL_B)
+    return None
+
+
 class TableModel:
     """Shadow and active copies of the per-E1 table and the add inverse table."""
 
@@ -569,6 +584,130 @@ async def sncp_timers(dut):
     elapsed = await b.switch_after(e, start, 80000)
     assert 80000 <= elapsed < 80000 + slack, f"restarted hold-off ended after {elapsed} frames"
     await b.status(0, e, 0)
+    assert int(dut.sel_errors.value) == 0
+
+
+class CopyModel:
+    """One E1 as the selector should see it: command, raw defects per copy, and when each hold-off started."""
+
+    def __init__(self, b, e, holdoff=0):
+        self.b, self.e, self.holdoff = b, e, holdoff
+        self.cmd = CLEAR
+        self.raw = {0: 0, 1: 0}
+        self.started = {0: None, 1: None}
+        self.sel_b = 0
+
+    async def defect(self, copy_index, value):
+        await self.b.status(copy_index, self.e, value)
+        if bool(value & (AIS | LOP | UNEQ | PLM | EXC)) != bool(self.raw[copy_index]):
+            self.started[copy_index] = await self.b.frame_count() if value else None
+        self.raw[copy_index] = value
+
+    async def command(self, cmd):
+        assert (await self.b.access(TBL_SNCP_CMD, self.e, 1, cmd))[0] == 0, f"command {cmd} refused"
+        self.cmd = cmd
+
+    def after_holdoff(self, copy_index, frame, kinds):
+        start = self.started[copy_index]
+        return bool(self.raw[copy_index] & kinds) and start is not None and frame - start >= self.holdoff
+
+    async def check(self, what, wtr=None):
+        """Selection and squelch against the request table, WTR and hold-off flags in the readback."""
+        await settle(self.b)
+        frame = await self.b.frame_count()
+        sf = [self.after_holdoff(c, frame, AIS | LOP | UNEQ | PLM) for c in (0, 1)]
+        sd = [self.after_holdoff(c, frame, EXC) for c in (0, 1)]
+        want = sncp_request(self.cmd, sf[0], sf[1], sd[0], sd[1], self.sel_b)
+        want = self.sel_b if want is None else want
+        sel_b, squelch, _, _, _ = await self.b.probe(self.e)
+        raw_sf = bool(self.raw[want] & (AIS | LOP | UNEQ | PLM))
+        assert (sel_b, squelch) == (want, int(raw_sf)), (
+            f"E1 {self.e} {what}: copy {'AB'[sel_b]} squelch {squelch}, model copy {'AB'[want]} squelch {int(raw_sf)}")
+        err, value, _ = await self.b.access(TBL_SNCP_CMD, self.e)
+        flags = [(value >> 12) & 1, (value >> 14) & 1, (value >> 13) & 1, (value >> 15) & 1]
+        assert err == 0 and flags == [int(sf[0]), int(sf[1]), int(sd[0]), int(sd[1])], (
+            f"E1 {self.e} {what}: readback {value:08x}, model SF {sf} SD {sd}")
+        if wtr is not None:
+            assert (value >> 9) & 1 == wtr, f"E1 {self.e} {what}: wait-to-restore flag in {value:08x}, want {wtr}"
+        self.sel_b = sel_b
+        self.b.dut._log.info(f"E1 {self.e} {what}: copy {'AB'[sel_b]}, readback {value:08x}")
+
+
+@cocotb.test()
+async def sncp_timer_requests(dut):
+    """Hold-off started by SD and running under each command, wait-to-restore stopped by SD and each command."""
+    b = Bench(dut)
+    await b.start()
+    await ClockCycles(dut.clk, 2 * E1S)
+
+    # SD alone on A, hold-off of 3 frames from a frame start
+    dut.cfg.value = pack_cfg(holdoff=3, sd_enable=1)
+    m = CopyModel(b, 30, holdoff=3)
+    await b.wait_for("tm_fs")
+    await RisingEdge(dut.clk)
+    await m.defect(0, EXC)
+    await b.frames(2.7)
+    await m.check("SD on A during its hold-off")
+    await b.frames(0.4)
+    await m.check("SD on A after its hold-off")
+    assert m.sel_b == 1, "SD on A did not move the E1 once the hold-off ended"
+    await m.defect(0, 0)
+    await m.check("SD on A cleared, non-revertive")
+
+    # a hold-off that starts under forced and runs under manual, lockout and a clear
+    dut.cfg.value = pack_cfg(holdoff=8, sd_enable=1)
+    m = CopyModel(b, 32, holdoff=8)
+    await m.command(FORCED_B)
+    await m.check("forced to B")
+    await m.defect(0, AIS)
+    await m.check("AIS on A in its hold-off, forced to B")
+    await m.command(MANUAL_A)
+    await m.check("manual to A, hold-off running")
+    await m.command(LOCKOUT)
+    await m.check("lockout, hold-off running")
+    await m.command(CLEAR)
+    await m.check("clear, hold-off running")
+    assert m.sel_b == 0 and m.after_holdoff(0, await b.frame_count(), AIS) is False, "hold-off over too early"
+    await b.frames(9)
+    await m.check("AIS on A after its hold-off")
+    assert m.sel_b == 1, "AIS on A did not move the E1 once the hold-off ended"
+    await m.defect(0, 0)
+
+    # wait-to-restore stopped by SD on A, then SD on both, then SD on B only
+    dut.cfg.value = pack_cfg(wtr=200, revertive=1, sd_enable=1)
+    await settle(b)
+
+    async def waiting(e):
+        m = CopyModel(b, e)
+        await m.defect(0, AIS)
+        await m.check("AIS on A")
+        await m.defect(0, 0)
+        await m.check("A clean, waiting to restore", wtr=1)
+        return m
+
+    m = await waiting(31)
+    await m.defect(0, EXC)
+    await m.check("SD on A while waiting to restore", wtr=0)
+    await m.defect(1, EXC)
+    await m.check("SD on both", wtr=0)
+    await m.defect(0, 0)
+    await m.check("SD on B only", wtr=0)
+    assert m.sel_b == 0, "SD on B only did not return the E1 to A"
+    await m.defect(1, 0)
+
+    m = await waiting(37)
+    await m.defect(1, EXC)
+    await m.check("SD on B while waiting to restore", wtr=0)
+    assert m.sel_b == 0, "SD on B during wait-to-restore did not return the E1 to A"
+    await m.defect(1, 0)
+
+    # wait-to-restore stopped by each command
+    for e, cmd, name in ((33, FORCED_B, "forced to B"), (34, FORCED_A, "forced to A"), (35, MANUAL_B, "manual to B"),
+                         (36, MANUAL_A, "manual to A"), (38, LOCKOUT, "lockout")):
+        m = await waiting(e)
+        await m.command(cmd)
+        await m.check(f"{name} while waiting to restore", wtr=0)
+    dut.cfg.value = pack_cfg()
     assert int(dut.sel_errors.value) == 0
 
 

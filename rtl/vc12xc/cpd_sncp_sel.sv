@@ -459,6 +459,52 @@ module cpd_sncp_sel
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
     s3_valid && !s3_init && !cfg_i.revertive && s3_state.sel_b && !s3_sf_b && !s3_sd_b &&
     s3_cmd.cmd == CMD_CLEAR |-> nxt.sel_b);
+
+  // timers under SD and under commands
+  logic holdoff_set;
+  logic sd_hold_start;
+  logic sd_hold_expire;
+  logic holdoff_running;
+  logic wtr_running;
+  logic cmd_forced;
+  logic cmd_manual;
+
+  assign holdoff_set = cfg_i.holdoff_frames != '0;
+  assign sd_hold_start = s2_valid && !s2_init && holdoff_set &&
+      ((raw_sd_a && !raw_sf_a && !s2_state.hold_a.raw) ||
+       (raw_sd_b && !raw_sf_b && !s2_state.hold_b.raw));
+  assign sd_hold_expire = s2_valid && !s2_init && holdoff_set &&
+      ((raw_sd_a && !raw_sf_a && s2_state.hold_a.raw && !s2_state.hold_a.expired && hold_a.expired) ||
+       (raw_sd_b && !raw_sf_b && s2_state.hold_b.raw && !s2_state.hold_b.expired && hold_b.expired));
+  assign holdoff_running = s3_valid && !s3_init && holdoff_set &&
+      ((s3_state.hold_a.raw && !s3_state.hold_a.expired) ||
+       (s3_state.hold_b.raw && !s3_state.hold_b.expired));
+  assign wtr_running = s3_valid && !s3_init && s3_state.wtr;
+  assign cmd_forced = (s3_cmd.cmd == CMD_FORCED_A) || (s3_cmd.cmd == CMD_FORCED_B);
+  assign cmd_manual = (s3_cmd.cmd == CMD_MANUAL_A) || (s3_cmd.cmd == CMD_MANUAL_B);
+
+  cp_sncp_holdoff_sd_started :
+  cover property (@(posedge clk) disable iff (!rst_n) sd_hold_start);
+  cp_sncp_holdoff_sd_expired :
+  cover property (@(posedge clk) disable iff (!rst_n) sd_hold_expire);
+  cp_sncp_holdoff_forced :
+  cover property (@(posedge clk) disable iff (!rst_n) holdoff_running && cmd_forced);
+  cp_sncp_holdoff_manual :
+  cover property (@(posedge clk) disable iff (!rst_n) holdoff_running && cmd_manual);
+  cp_sncp_holdoff_lockout :
+  cover property (@(posedge clk) disable iff (!rst_n) holdoff_running && s3_cmd.cmd == CMD_LOCKOUT);
+  cp_sncp_holdoff_clear :
+  cover property (@(posedge clk) disable iff (!rst_n) holdoff_running && fresh_clear);
+  cp_sncp_wtr_sd :
+  cover property (@(posedge clk) disable iff (!rst_n) wtr_running && (s3_sd_a || s3_sd_b));
+  cp_sncp_wtr_forced :
+  cover property (@(posedge clk) disable iff (!rst_n) wtr_running && cmd_forced);
+  cp_sncp_wtr_manual :
+  cover property (@(posedge clk) disable iff (!rst_n) wtr_running && cmd_manual);
+  cp_sncp_wtr_lockout :
+  cover property (@(posedge clk) disable iff (!rst_n) wtr_running && s3_cmd.cmd == CMD_LOCKOUT);
+  cp_sncp_wtr_clear :
+  cover property (@(posedge clk) disable iff (!rst_n) wtr_running && fresh_clear);
 `endif
 
 endmodule

@@ -137,7 +137,6 @@ module cpd_host
   logic                           rxsec_hit;
   data_t                          rxsec_rdata;
   logic                           do_read;
-  logic         [            1:0] k_change;
   logic         [            1:0] ow_change;
   logic                           j2_change;
   data_t                          cnt_status;
@@ -386,6 +385,8 @@ module cpd_host
       .req_i(j1_req),
       .rsp_o(j1_rsp)
   );
+
+  logic [1:0] k_change;
 
   cpd_host_rxsec u_rxsec (
       .clk        (clk),

@@ -936,7 +936,8 @@ and from sums of the stimulus kept by the test.
      - Levels, edge and pulse events, W1C, a clear meeting a new event, masks, summaries and ``irq``
    * - ``receive_status``
      - ``RX_K``, ``RX_S1``, ``RX_OW`` and ``RX_J0`` against the reports played, the orderwire event, the
-       read buffer across a trace change between word reads, ``J2_RX`` lane selection
+       K1/K2 event for reports that change ``RX_K`` without ``k_change`` (to zero among them) and none for an
+       unchanged one, the read buffer across a trace change between word reads, ``J2_RX`` lane selection
    * - ``j1_traces``
      - Acceptance after three identical periods in both modes, a broken period, the fixed trace across an
        acceptance between byte reads, refusals

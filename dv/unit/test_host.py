@@ -768,6 +768,17 @@ async def receive_status(dut):
                           f1=ow[1], e2=ow[2], ow_valid=0)
         assert await h.read(RX_OW + 64 * line) == ow[0] | (ow[1] << 8) | (ow[2] << 16)
         assert not (await h.read(LINE_EVT + 16 * line)) & (1 << 21), "orderwire event without a change"
+        assert not (await h.read(LINE_EVT + 16 * line)) & (1 << 16), "K1/K2 event without a change"
+
+        # a report that changes RX_K raises the K1/K2 event without k_change, as after a receive reset
+        for k_word in ((k1 ^ 0x5A) | (k2 << 8), 0):
+            await h.write(LINE_EVT + 16 * line, 0xFFFFFFFF)
+            await send_report(dut, line, k1=k_word & 0xFF, k2=k_word >> 8, s1=s1, j0=j0(traces[line]))
+            assert await h.read(RX_K + 64 * line) == k_word, f"line {line} RX_K after 0x{k_word:04x}"
+            assert (await h.read(LINE_EVT + 16 * line)) & (1 << 16), f"no K1/K2 event for RX_K 0x{k_word:04x}"
+        await h.write(LINE_EVT + 16 * line, 0xFFFFFFFF)
+        await send_report(dut, line, s1=s1, j0=j0(traces[line]))
+        assert not (await h.read(LINE_EVT + 16 * line)) & (1 << 16), "K1/K2 event for an unchanged zero RX_K"
 
     # a new trace between the word reads stays out of the buffer
     first = await h.read(RX_J0)

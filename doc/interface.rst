@@ -212,9 +212,8 @@ so a read made after the event returns the new value. The K1/K2 event is raised 
 changes ``RX_K``, including a change of the accepted K2 bits 6 to 8 alone and a change brought by the first
 report after a reset of either domain. A receive reset clears the accepted values, so a line whose ``RX_K``
 was not zero reads zero from the first report after the reset, and that report raises the event. A report
-that the receiver marks as a change of its own accepted values raises the event as well. The two rules
-differ only for the first report after a transmit reset, which can raise the event while ``RX_K`` stays
-zero. The orderwire event is raised when a frame brings an E1, F1, E2 set that differs from the one held.
+that the receiver marks as a change of its own accepted values raises the event as well. That adds an
+event only in the first report after a transmit reset, which can raise it while ``RX_K`` stays zero. The orderwire event is raised when a frame brings an E1, F1, E2 set that differs from the one held.
 
 The J2 trace is a 16-byte message with a CRC-7 in byte 0, exactly as J0 is. A message whose CRC mismatches
 is discarded. It counts as neither a matching nor a mismatching message for TIM, so TIM is judged only on

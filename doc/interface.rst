@@ -246,6 +246,8 @@ counts as declared at the following instants on the receive line:
      - At the K2 byte of the third consecutive frame whose K2 bits 6 to 8 are 111
    * - B2 excessive
      - At the frame start that ends the window whose sum reaches ``b2_exc_thr``
+   * - B2 degraded
+     - At the frame start that ends the window whose sum reaches ``b2_deg_thr``
 
 The SNCP selector of an E1 moves at its first evaluation after its hold-off expires, which is within one
 visit period of the expiry. The hold-off (``SNCP_HOLDOFF``, 0x01E8) and the two wait-to-restore times

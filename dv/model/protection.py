@@ -27,6 +27,11 @@ def b2_excessive_declared(first_errored_frame):
     return first_errored_frame + 2, 0
 
 
+def b2_degraded_declared(first_errored_frame):
+    """B2 degraded rises at the end of the same window as excessive, against its own threshold."""
+    return b2_excessive_declared(first_errored_frame)
+
+
 def b2_error_masks(geo, bits=20):
     """Line errors that B2 counts and no E1 sees, in MSOH columns 1 to 3 of row 5, each byte in its own B2
     column so that none cancel. Column 3 is D5 at STM-1, so the DCCM bytes change as well."""

@@ -107,10 +107,10 @@ Each unit document lists the checks of its own tests in detail. Tests marked 1, 
 Top-level tests
 ---------------
 
-The top-level cases are in five modules under ``dv/tests``, each with a pytest file that lists the cases and
-their length in frames. ``top_cases.py`` holds the main paths and targets, ``top_cases_protection.py`` the
-MSP, SNCP and table-change cases, ``top_cases_section.py`` the overhead, defect, alarm and counter cases,
-``top_cases_status.py`` the host's view of the received overhead, and ``top_cases_concat.py`` the AU-4-4c and
+The top-level cases are in six modules under ``dv/tests``, each listed with its length in frames in a pytest
+file. ``top_cases.py`` holds the main paths and targets, ``top_cases_protection.py`` the MSP, SNCP and
+table-change cases, ``top_cases_msp.py`` the matrix of MSP switches, ``top_cases_section.py`` the overhead,
+defect, alarm and counter cases, ``top_cases_status.py`` the host's view of the received overhead, and ``top_cases_concat.py`` the AU-4-4c and
 AU-4-16c cases. Timing targets are measured in the small build. The large build runs shorter tests with three
 E1s active on every slot. Known failures are marked ``xfail`` with their reason in the pytest files.
 
@@ -176,6 +176,13 @@ E1s active on every slot. Known failures are marked ``xfail`` with their reason 
      - 1
      - Forced MSP switches in the middle of a TU-12 multiframe between lines with other AU-4 and TU-12
        pointers, with the H4 phases 2, 1, 3 and 0 frames apart, every E1 bit-exact and the resume time of each
+   * - ``msp_matrix_h4_0`` to ``msp_matrix_h4_3``
+     - 1
+     - Forced, manual, SD, LOS, LOF and MS-AIS switches, each in the middle of a TU-12 multiframe and in
+       alternating directions, with the H4 phases 0 to 3 frames apart and another east AU-4 pointer in each
+       run. Each kind goes west to east in two runs and east to west in the other two. Every egress bit is
+       in order or all-ones, no bit is repeated, bits are skipped only behind all-ones, and the slowest E1
+       resumes within 8 frames of the switch, or of the declaration for a defect
    * - ``msp_resume_los``, ``msp_resume_lof``, ``msp_resume_ms_ais``, ``msp_resume_b2_exc``
      - 1
      - Selector move and E1 resume time from the declaration instant that the specification gives for each

@@ -1,0 +1,412 @@
+import sys
+from pathlib import Path
+
+import cocotb
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+from top_cases_protection import (FC, GEO, GLOBAL_MSP_EAST, MSP_FORCE_PROTECTION, MSP_FORCE_WORKING, N,  # noqa: E402
+                                  data_segments, msp_on_copy_a, stray_owner, two_lines)
+from top_cases import active_e1s  # noqa: E402
+import regs  # noqa: E402
+from model import BitShifter  # noqa: E402
+from model.protection import (b2_degraded_declared, b2_error_masks, lof_declared_span, los_declared,  # noqa: E402
+                              ms_ais_declared)
+
+MSP_MANUAL_PROTECTION = 4
+MSP_MANUAL_WORKING = 5
+COMMANDS = {("forced", True): MSP_FORCE_PROTECTION, ("forced", False): MSP_FORCE_WORKING,
+            ("manual", True): MSP_MANUAL_PROTECTION, ("manual", False): MSP_MANUAL_WORKING}
+DEFECTS = ("sd", "los", "lof", "ms_ais")
+
+# framer persistence shortened to keep the runs short
+OOF_BAD = 4
+IF_GOOD = 2
+LOF_FRAMES = 4
+# LOS is declared inside the RSOH of the first dead frame, so none of its payload reaches an E1
+LOS_BITS = 64
+B2_DEG_THRESHOLD = 8
+B2_LINE_ERRORS = 20
+
+# TU-12 multiframe phase of the failing line's frame at which each defect starts, so that the declaration and
+# the switch fall in the middle of its multiframe
+ONSET_PHASE = {"los": 1, "sd": 3, "ms_ais": 3, "lof": 2}
+COMMAND_PHASE = 1
+
+POLL = 32
+SETTLE = 40
+RESUME_LIMIT = 8.0
+STEP_FRAMES = 13
+RECOVER_FRAMES = 16
+# consecutive egress bytes of an E1 are about 76 cycles apart at STM-1, one or two visits
+SILENT_CYCLES = 3 * 63 * N
+
+ORDER_A = ("forced", "manual", "sd", "los", "lof", "ms_ais")
+ORDER_B = ("manual", "forced", "los", "sd", "ms_ais", "lof")
+
+DEFECT_BITS = (regs.LINE_LOS | regs.LINE_OOF | regs.LINE_LOF | regs.LINE_MS_AIS | regs.LINE_B2_EXC
+               | regs.LINE_B2_DEG)
+STATUS_BIT = {"sd": regs.LINE_B2_DEG, "los": regs.LINE_LOS, "lof": regs.LINE_LOF, "ms_ais": regs.LINE_MS_AIS}
+
+
+class FaultyLine:
+    """A line builder with the defects of the matrix, noting the cycle at which each frame is asked for.
+
+    Errored framing flips one bit of every A1 and A2 byte, so the framer goes OOF and then LOF while the
+    payload stays intact. B2 errors hit MSOH bytes that no E1 sees.
+    """
+
+    def __init__(self, builder, h, index):
+        self.builder = builder
+        self.h = h
+        self.index = index
+        self.asked = {}
+        self.framing = False
+        self.b2 = False
+
+    def __getattr__(self, name):
+        return getattr(self.builder, name)
+
+    def next_frame(self):
+        number = self.builder.number
+        self.asked[number] = self.h.cycle()
+        plan = []
+        if self.framing:
+            plan += [(GEO.at(0, col), 0x01) for col in range(6 * N)]
+        if self.b2:
+            plan += b2_error_masks(GEO, B2_LINE_ERRORS)
+        if plan:
+            self.builder.error_plan[number] = self.builder.error_plan.get(number, []) + plan
+        return self.builder.next_frame()
+
+    def start(self, frame):
+        return self.asked[frame] + FC
+
+    def phase(self, frame):
+        return self.builder.vc4s[0].phase_of(frame)
+
+    def phase_at(self, cycle):
+        """TU-12 multiframe phase of the line at a cycle, whole frames plus the fraction played."""
+        frame = max(k for k in self.asked if self.start(k) <= cycle)
+        return self.phase(frame) + (cycle - self.start(frame)) / FC
+
+    def set(self, kind, on):
+        if kind == "los":
+            self.builder.los = on
+        elif kind == "ms_ais":
+            self.builder.ms_ais = on
+        elif kind == "lof":
+            self.framing = on
+        else:
+            self.b2 = on
+
+
+class Matrix:
+    def __init__(self, h, apb, host, lines):
+        self.h = h
+        self.apb = apb
+        self.host = host
+        self.lines = lines
+        self.switches = []
+
+    async def until(self, cycle):
+        remaining = cycle - self.h.cycle()
+        if remaining >= FC:
+            await self.h.run_frames(remaining // FC)
+        await self.h.cycles(max(0, cycle - self.h.cycle()))
+
+    async def east(self):
+        return bool((await self.apb.read(regs.GLOBAL_STS)) & GLOBAL_MSP_EAST)
+
+    async def watch(self, to_east, line, bit, limit):
+        """Poll until the selector has moved and, for a defect, the host sees it.
+
+        Returns the cycle brackets of both: the read before the change began and the read that showed it.
+        """
+        h = self.h
+        start = h.cycle()
+        moved = seen = None
+        last_move = last_seen = start
+        while moved is None or (bit and seen is None):
+            if bit and seen is None:
+                before = h.cycle()
+                if (await self.apb.read(regs.line_sts(line.index))) & bit:
+                    seen = (last_seen, h.cycle())
+                last_seen = before
+            if moved is None:
+                before = h.cycle()
+                if await self.east() == to_east:
+                    moved = (last_move, h.cycle())
+                last_move = before
+            assert h.cycle() - start < limit, f"no MSP switch within {limit / FC:.1f} frames"
+            await h.cycles(POLL)
+        return moved, seen
+
+    async def until_phase(self, line, phase):
+        """Wait until the next frame that the line builds has the given multiframe phase."""
+        while line.phase(line.builder.number) != phase:
+            await self.h.cycles(POLL)
+        return line.builder.number
+
+    async def recovered(self, line, limit=40 * FC):
+        h = self.h
+        start = h.cycle()
+        while True:
+            status = await self.apb.read(regs.line_sts(line.index))
+            path = await self.apb.read(regs.ho_sts(line.index, 0))
+            if not status & DEFECT_BITS and not path & (regs.HO_AU_AIS | regs.HO_AU_LOP):
+                return h.cycle()
+            assert h.cycle() - start < limit, f"line {line.index} still shows 0x{status:x}, path 0x{path:x}"
+            await h.cycles(FC // 4)
+
+    async def command(self, kind, to_east):
+        old = self.lines["w" if to_east else "e"]
+        while int(old.phase_at(self.h.cycle())) != COMMAND_PHASE:
+            await self.h.cycles(POLL)
+        await self.h.cycles(FC // 3)
+        await self.apb.write(regs.MSP, 1 | (COMMANDS[kind, to_east] << 4))
+        await self.host.commit(wait=False)
+        moved, _ = await self.watch(to_east, old, 0, 3 * FC)
+        await self.h.run_frames(1)
+        await self.apb.write(regs.MSP, 1)
+        await self.host.commit()
+        self.switches.append({"kind": kind, "to_east": to_east, "begin": moved[0], "moved": moved,
+                              "declared": None, "phase": old.phase_at(moved[0])})
+        await self.until(moved[1] + STEP_FRAMES * FC)
+
+    async def defect(self, kind, to_east):
+        h = self.h
+        old = self.lines["w" if to_east else "e"]
+        if kind == "sd":
+            await self.apb.write(regs.RXSOH_B2, B2_DEG_THRESHOLD << 16)
+            await self.host.commit()
+            await h.run_frames(2)
+        first = await self.until_phase(old, ONSET_PHASE[kind])
+        old.set(kind, True)
+        limit = (OOF_BAD + LOF_FRAMES + 8 if kind == "lof" else 12) * FC
+        moved, seen = await self.watch(to_east, old, STATUS_BIT[kind], limit)
+        await h.run_frames(1)
+        old.set(kind, False)
+
+        if kind == "lof":
+            lo, hi = lof_declared_span(first, OOF_BAD, LOF_FRAMES)
+            declared = seen[0]
+            rule = (old.start(lo) - POLL, old.start(hi) + POLL)
+        else:
+            frame, offset = {"los": lambda: los_declared(GEO, first, LOS_BITS),
+                             "ms_ais": lambda: ms_ais_declared(GEO, first),
+                             "sd": lambda: b2_degraded_declared(first)}[kind]()
+            declared = old.start(frame) + offset
+            rule = (declared - 2 * POLL, declared + FC)
+        self.switches.append({"kind": kind, "to_east": to_east, "begin": old.start(first), "moved": moved,
+                              "declared": declared, "seen": seen, "rule": rule,
+                              "phase": old.phase_at(moved[0])})
+
+        await self.recovered(old)
+        if kind == "sd":
+            await self.apb.write(regs.RXSOH_B2, 0)
+            await self.host.commit()
+        await h.run_frames(RECOVER_FRAMES)
+        await self.until(moved[1] + STEP_FRAMES * FC)
+
+
+def reference_bits(source, data):
+    return source.bits(0, (1 << 20) + 8 * len(data) + 64)
+
+
+def mend_runs(data, runs, stray, bits):
+    """Join to a run the byte before it when that byte is all-ones followed by the run's first source bits.
+
+    Returns the runs as lists (first byte, end byte, source bit, bits, leading ones) and the stray bytes left.
+    """
+    out = [[r[0], r[1], r[2], r[3], 0] for r in runs]
+    starts = {r[0]: r for r in out}
+    left = []
+    for i in stray:
+        run = starts.get(i + 1)
+        joined = False
+        if run is not None:
+            for k in range(1, 8):
+                at = run[2] - k
+                if at < 0:
+                    break
+                value = ((0xFF << k) & 0xFF) | int(np.packbits(np.concatenate(
+                    [np.zeros(8 - k, np.uint8), bits[at:run[2]]]))[0])
+                if int(data[i]) == value:
+                    run[0], run[2], run[3], run[4] = i, at, run[3] + k, 8 - k
+                    joined = True
+                    break
+        if not joined:
+            left.append(i)
+    return out, left
+
+
+def check_e1(e, cycles, data, source, sources, switches):
+    """Every egress byte of one E1 is in order or all-ones, and each switch leaves one all-ones episode.
+
+    Returns the faults, per switch the cycle of the first byte of the run that resumed (None when the E1 ran
+    straight through), and per switch the number of source bits repeated there.
+    """
+    bits = reference_bits(source, data)
+    runs, stray = data_segments(data, source)
+    runs, stray = mend_runs(data, runs, stray, bits)
+    faults = []
+    resumed = [None] * len(switches)
+    repeated = [0] * len(switches)
+    shown = [(int(cycles[r[0]]), r[2], r[3]) for r in runs]
+
+    if stray:
+        owner = stray_owner(data, stray, sources, e)
+        where = [int(cycles[i]) for i in stray[:6]]
+        faults.append(f"E1 {e}: {len(stray)} bytes neither all-ones nor in order at cycles {where}"
+                      + (f", bits of E1 {owner}" if owner is not None else ""))
+    if not runs:
+        return faults + [f"E1 {e}: no data"], resumed, repeated
+    if runs[0][0] > 1:
+        faults.append(f"E1 {e}: all-ones at the start of the capture, first run at cycle {int(cycles[runs[0][0]])}")
+    if data.size - runs[-1][1] > 1:
+        faults.append(f"E1 {e}: all-ones from cycle {int(cycles[runs[-1][1]])} to the end")
+    gaps = np.nonzero(np.diff(cycles) > SILENT_CYCLES)[0]
+    if gaps.size:
+        faults.append(f"E1 {e}: no egress byte for {int(np.diff(cycles)[gaps[0]])} cycles from cycle "
+                      f"{int(cycles[gaps[0]])}")
+
+    for a, b in zip(runs, runs[1:]):
+        stop = int(cycles[a[1] - 1])
+        index = next((i for i, s in enumerate(switches) if s["window"][0] <= stop <= s["window"][1]), None)
+        if index is None:
+            faults.append(f"E1 {e}: data stops away from any switch at cycle {stop}, runs {shown}")
+            continue
+        if resumed[index] is not None:
+            faults.append(f"E1 {e}: more than one all-ones episode at switch {index}, runs {shown}")
+            continue
+        resumed[index] = int(cycles[b[0]])
+        sent = a[2] + a[3]
+        ones = max(0, 8 * (a[1] - a[0]) - a[3] - a[4]) + 8 * (b[0] - a[1]) + b[4]
+        gap = data[a[1]:b[0]]
+        # repeated bits that are all ones cannot be told from the all-ones that follows them
+        if b[2] < sent and (sent - b[2] > 8 or not bits[b[2]:sent].all()):
+            repeated[index] = sent - b[2]
+            faults.append(f"E1 {e}: {sent - b[2]} source bits repeated at switch {index} (resumed at cycle "
+                          f"{resumed[index]}), runs {shown}")
+        elif b[2] > sent and ones == 0:
+            faults.append(f"E1 {e}: {b[2] - sent} source bits missing without all-ones at switch {index}, "
+                          f"runs {shown}")
+        elif np.any(gap != 0xFF):
+            faults.append(f"E1 {e}: bytes other than all-ones between runs at switch {index}")
+
+    for index, switch in enumerate(switches):
+        if resumed[index] is None:
+            through = any(cycles[r[0]] <= switch["moved"][0] and cycles[r[1] - 1] >= switch["window"][1]
+                          for r in runs)
+            if not through and cycles[-1] > switch["window"][1]:
+                faults.append(f"E1 {e}: no data across switch {index}, runs {shown}")
+    return faults, resumed, repeated
+
+
+async def msp_matrix_case(dut, east_phase, east_au4, order):
+    active = active_e1s()
+    tu_east = {e: (13 * e + 7) % 140 for e in active}
+    h, apb, host, active, west, builder_w, builder_e = await two_lines(
+        dut, 361 + east_phase, tu_east=tu_east, east_phase=east_phase, east_au4=east_au4,
+        rx_e_phase_fs=5000000 // N)
+    lines = {"w": FaultyLine(builder_w, h, 0), "e": FaultyLine(builder_e, h, 1)}
+    h.play_line("w", lines["w"], BitShifter(3))
+    h.play_line("e", lines["e"], BitShifter(6))
+    await apb.write(regs.FRAMER, OOF_BAD | (IF_GOOD << 4) | (LOF_FRAMES << 8) | (LOF_FRAMES << 16)
+                    | (LOS_BITS << 24))
+    await apb.write(regs.RXSOH_B2, 0)
+    await apb.write(regs.RXSOH_CTRL, 1)
+    await apb.write(regs.MSP_WTR, 0)
+    await msp_on_copy_a(apb, host)
+    h.start_capture(keep_lines=False)
+    await h.run_frames(SETTLE)
+
+    matrix = Matrix(h, apb, host, lines)
+    to_east = True
+    for kind in order:
+        if kind in DEFECTS:
+            await matrix.defect(kind, to_east)
+        else:
+            await matrix.command(kind, to_east)
+        to_east = not to_east
+    await h.run_frames(2)
+    h.stop()
+
+    switches = matrix.switches
+    for switch in switches:
+        switch["window"] = (switch["begin"] - FC // 4, switch["moved"][1] + (STEP_FRAMES - 1) * FC)
+    faults = []
+    resumes = [[] for _ in switches]
+    repeats = [[] for _ in switches]
+    for e in active:
+        cycles, data, _ = h.egress_bytes(e, first=SETTLE - 4)
+        found, resumed, repeated = check_e1(e, cycles, data, west[e], west, switches)
+        faults += found
+        for index, cycle in enumerate(resumed):
+            resumes[index].append((cycle, e))
+            if repeated[index]:
+                repeats[index].append((repeated[index], e))
+
+    row_faults = []
+    for index, switch in enumerate(switches):
+        moved = switch["moved"][0]
+        declared = switch["declared"]
+        slowest = max(resumes[index], key=lambda r: -1 if r[0] is None else r[0])
+        resume = slowest[0]
+        from_switch = max(0.0, (resume - moved) / FC) if resume is not None else 0.0
+        from_declared = max(0.0, (resume - declared) / FC) if resume is not None and declared else 0.0
+        bound = from_declared if declared else from_switch
+        through = sum(1 for cycle, _ in resumes[index] if cycle is None)
+        direction = "west to east" if switch["to_east"] else "east to west"
+        text = (f"{switch['kind']:7s} {direction}, H4 offset {east_phase}, east AU-4 pointer {east_au4}: "
+                f"slowest E1 {slowest[1]} resumed {from_switch:.2f} frames after the switch")
+        if declared:
+            text += (f", {from_declared:.2f} after the declaration, selector moved "
+                     f"{(switch['moved'][1] - declared) / FC:.2f} frames after it")
+        text += f" ({through} E1s ran through, old line multiframe phase {switch['phase']:.2f} at the switch)"
+        if repeats[index]:
+            most = max(repeats[index])
+            text += (f", {len(repeats[index])} E1s repeated source bits, up to {most[0]} (E1 {most[1]})")
+        dut._log.info(text)
+        if bound > RESUME_LIMIT:
+            row_faults.append(f"{switch['kind']} {direction}: E1 {slowest[1]} resumed {bound:.2f} frames after "
+                              f"the {'declaration' if declared else 'switch'}, against {RESUME_LIMIT:.0f}")
+        if declared:
+            lo, hi = switch["rule"]
+            if switch["seen"][1] < lo or switch["seen"][0] > hi:
+                row_faults.append(f"{switch['kind']} {direction}: host saw the defect "
+                                  f"{(switch['seen'][1] - declared) / FC:+.2f} frames from its declaration rule")
+            if switch["moved"][1] - declared > FC + 3 * POLL:
+                row_faults.append(f"{switch['kind']} {direction}: selector moved "
+                                  f"{(switch['moved'][1] - declared) / FC:.2f} frames after the declaration")
+    faults = row_faults + faults
+    for fault in faults[:len(row_faults) + 16]:
+        dut._log.info(fault)
+    dut._log.info(f"{len(active)} E1s over {len(switches)} switches, {len(faults)} faults")
+    assert not faults, f"{len(faults)} faults, first: {faults[0]}"
+
+
+@cocotb.test()
+async def msp_matrix_h4_0(dut):
+    """Six MSP switches of every kind, alternating direction, lines in H4 phase."""
+    await msp_matrix_case(dut, 0, 100, ORDER_A)
+
+
+@cocotb.test()
+async def msp_matrix_h4_1(dut):
+    """The same with the east H4 phase one frame off, each kind in the other direction."""
+    await msp_matrix_case(dut, 1, 510, ORDER_B)
+
+
+@cocotb.test()
+async def msp_matrix_h4_2(dut):
+    """The same with the east H4 phase two frames off, each kind in the other direction."""
+    await msp_matrix_case(dut, 2, 782, ORDER_B)
+
+
+@cocotb.test()
+async def msp_matrix_h4_3(dut):
+    """The same with the east H4 phase three frames off."""
+    await msp_matrix_case(dut, 3, 600, ORDER_A)

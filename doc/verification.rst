@@ -78,7 +78,8 @@ Each unit document lists the checks of its own tests in detail. Tests marked 1, 
      - 1, 16
      - Per-E1 tables and the add inverse table against a table model, duplicate refusal, lookups across a
        bank flip, the SNCP selector with hold-off, WTR and commands, both timers across their full range and
-       counter wrap, command reads that meet an evaluation
+       counter wrap, command reads that meet an evaluation, hold-off started by SD and running under each
+       command, and WTR stopped by SD and by each command, checked against the request table
    * - ``test_desync.py``
      - 1, 16
      - Destuffing and the NCO loop bit-exact against the model at offsets up to 50 ppm, the leak at every
@@ -108,10 +109,10 @@ Each unit document lists the checks of its own tests in detail. Tests marked 1, 
 Top-level tests
 ---------------
 
-The top-level cases are in five modules under ``dv/tests``, each with a pytest file that lists the cases and
-their length in frames. ``top_cases.py`` holds the main paths and targets, ``top_cases_protection.py`` the
-MSP, SNCP and table-change cases, ``top_cases_section.py`` the overhead, defect, alarm and counter cases,
-``top_cases_status.py`` the host's view of the received overhead, and ``top_cases_concat.py`` the AU-4-4c and
+The top-level cases are in six modules under ``dv/tests``, each listed with its length in frames in a pytest
+file. ``top_cases.py`` holds the main paths and targets, ``top_cases_protection.py`` the MSP, SNCP and
+table-change cases, ``top_cases_msp.py`` the matrix of MSP switches, ``top_cases_section.py`` the overhead,
+defect, alarm and counter cases, ``top_cases_status.py`` the host's view of the received overhead, and ``top_cases_concat.py`` the AU-4-4c and
 AU-4-16c cases. Timing targets are measured in the small build. The large build runs shorter tests with three
 E1s active on every slot. Known failures are marked ``xfail`` with their reason in the pytest files.
 
@@ -151,6 +152,12 @@ E1s active on every slot. Known failures are marked ``xfail`` with their reason 
      - 1, 16
      - AU-4 increment in the frame after an NDF, AU-4 and TU-12 adjustments in one frame, an H4 sequence
        error
+   * - ``pointer_events_tu_sweep``, ``pointer_events_tu_sweep_east``
+     - 1
+     - Four AU-4 NDFs with pointer jumps on the line that carries the E1s (west, then east through copy B), and
+       TU-12 increments and decrements on 34 E1s, one E1 for each kind and each gap of 0 to 16 frames after an
+       NDF. Every E1 is all-ones or its source bits in order, with at most one skip of at most two C-12
+       multiframes per NDF. Expected failures.
    * - ``msp_switch``
      - 1, 16
      - Working line lost in the middle of a TU-12 multiframe, MSP moves within one frame and the E1s resume
@@ -177,6 +184,13 @@ E1s active on every slot. Known failures are marked ``xfail`` with their reason 
      - 1
      - Forced MSP switches in the middle of a TU-12 multiframe between lines with other AU-4 and TU-12
        pointers, with the H4 phases 2, 1, 3 and 0 frames apart, every E1 bit-exact and the resume time of each
+   * - ``msp_matrix_h4_0`` to ``msp_matrix_h4_3``
+     - 1
+     - Forced, manual, SD, LOS, LOF and MS-AIS switches, each in the middle of a TU-12 multiframe and in
+       alternating directions, with the H4 phases 0 to 3 frames apart and another east AU-4 pointer in each
+       run. Each kind goes west to east in two runs and east to west in the other two. Every egress bit is
+       in order or all-ones, no bit is repeated, bits are skipped only behind all-ones, and the slowest E1
+       resumes within 8 frames of the switch, or of the declaration for a defect
    * - ``msp_resume_los``, ``msp_resume_lof``, ``msp_resume_ms_ais``, ``msp_resume_b2_exc``
      - 1
      - Selector move and E1 resume time from the declaration instant that the specification gives for each
@@ -258,6 +272,12 @@ E1s active on every slot. Known failures are marked ``xfail`` with their reason 
      - 1
      - A request, bridge and release K1/K2 sequence and S1 read after each interrupt, the orderwire sets and
        their sticky flag against the model, J0 and the J1 traces of both lines read back byte-exact
+   * - ``k_after_rx_reset``
+     - 1
+     - A west receive reset alone in traffic with both lines' K1/K2 accepted. ``RX_K`` read in the first
+       cycle after the reset still holds the accepted value, the first report after it raises the K1/K2
+       event and ``irq`` with ``RX_K`` zero, the re-accepted value comes back with a second event, and the
+       east line sees no event
    * - ``tx_k_overrides``
      - 1
      - Host K1 and K2 on both ports, MS-RDI forced and automatic and forced MS-AIS, each with its release
@@ -287,9 +307,11 @@ Cover points
 
 The cover points are ``cover property`` statements at the end of the top-level harness, and for the three
 slip points also in the testbenches of their units (``dv/unit/cpd_hopp_tb.sv``, ``dv/unit/tb_desync.sv`` and
-``dv/unit/cpd_mapper_tb.sv``).
-The harness looks into the design through hierarchical references, so the RTL carries none of them. A point
-is hit when it fires at least once in any run of a coverage measurement, in any file that declares it.
+``dv/unit/cpd_mapper_tb.sv``). The harness looks into the design through hierarchical references. The
+points of the SNCP timers under SD and under commands are the exception. They need the selector's own
+pipeline state, so they sit in the ```ifndef SYNTHESIS`` block at the end of ``cpd_sncp_sel`` and fire in
+the unit testbench as well as at the top level. A point is hit when it fires at least once in any run of a
+coverage measurement, in any file that declares it.
 
 Most points probe nets declared in ``cpd_top``. Where the top level shows no signal for an event, the harness
 follows it with a small observer of its own. The J2 CRC-7 is computed from the VC-12 beats of the selected
@@ -388,6 +410,20 @@ The group points exist in both builds but can fire only in the large build.
      - A revertive E1 returns to copy A at least ``wtr_frames`` - 1 frames after its first evaluation on B
        without SF, or SF on copy A returns while it waits
      - ``sncp_wtr_interrupted``
+   * - ``cp_sncp_holdoff_sd_started``, ``cp_sncp_holdoff_sd_expired``
+     - A non-zero hold-off of a copy starts, or expires, with SD and no SF on that copy
+     - ``sncp_timer_requests`` (``test_vc12_xc.py``)
+   * - ``cp_sncp_holdoff_forced``, ``cp_sncp_holdoff_manual``, ``cp_sncp_holdoff_lockout``,
+       ``cp_sncp_holdoff_clear``
+     - An evaluation with a non-zero hold-off running on either copy sees a forced (to A or B), manual (to A
+       or B) or lockout command, or a newly written clear command
+     - ``sncp_timer_requests`` (``test_vc12_xc.py``)
+   * - ``cp_sncp_wtr_sd``
+     - SD after hold-off on either copy reaches an E1 whose wait-to-restore runs
+     - ``sncp_timer_requests`` (``test_vc12_xc.py``)
+   * - ``cp_sncp_wtr_forced``, ``cp_sncp_wtr_manual``, ``cp_sncp_wtr_lockout``, ``cp_sncp_wtr_clear``
+     - A forced, manual, lockout or newly written clear command reaches an E1 whose wait-to-restore runs
+     - ``sncp_timer_requests``, and ``sncp_selector`` for the clear (``test_vc12_xc.py``)
    * - ``cp_msp_wtr_expired``, ``cp_msp_wtr_interrupted``
      - A revertive MSP selector returns to working after ``wtr_frames`` frame starts without a request, or a
        request arrives while it waits on protection
@@ -432,11 +468,13 @@ below.
    * - Cover points
      - The ``cp_`` names in the table above, read from the user points of the data files
 
-The target is 90 % of lines and 90 % of branches in total. A figure below the target is printed as
-``NOT MET`` and stays in the known issues. ``make coverage`` fails only when it cannot produce figures: no
-data file, a data line it cannot parse, a failed merge, a cover point of the table missing from the data, a
-malformed exclusion, or a test run that pytest itself reports as interrupted or broken (exit status above 1).
-Failed tests are reported but do not stop the report, because ``make test`` is where they fail.
+The target is 90 % of lines and 90 % of branches in total, and every cover point of the table must be hit.
+The report exits with status 1 when a figure is below the target (printed as ``NOT MET``), when a cover
+point of the table is not hit or is absent from the data, and when it cannot produce figures: no data file,
+a data line it cannot parse, a failed merge or a malformed exclusion. ``make coverage`` and
+``make coverage-report`` fail with it, and so does a test run that pytest itself reports as interrupted or
+broken (exit status above 1). Failed tests are reported but do not stop the report, because ``make test`` is
+where they fail. A report over part of the suite therefore fails on the points that only other tests hit.
 
 The report has two options for finding gaps. ``--files`` adds one row per file, and
 ``--missed 'rtl/hopp/*'`` lists the lines and branches never hit in the matching files.
@@ -709,6 +747,7 @@ Known issues
        ``test_top_concat.py`` are marked ``xfail`` with their reasons. They still run to their end or first
        failure, and their partial runs count in the figures.
    * - Observers behind some cover points
-     - The SNCP timer points take SF from TU-AIS, TU-LOP, UNEQ, PLM and TIM only, so SD, commands and a
-       disabled drop are not followed. ``cp_tx_ms_rdi_auto`` also fires at the start of most cases, because a
-       receive line that is not yet in frame shows LOS or LOF.
+     - The harness points of the SNCP timers take SF from TU-AIS, TU-LOP, UNEQ, PLM and TIM only, and a
+       disabled drop is not followed. SD and commands are followed by the selector's own points.
+       ``cp_tx_ms_rdi_auto`` also fires at the start of most cases, because a receive line that is not yet in
+       frame shows LOS or LOF.

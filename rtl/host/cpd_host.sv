@@ -386,6 +386,8 @@ module cpd_host
       .rsp_o(j1_rsp)
   );
 
+  logic [1:0] k_change;
+
   cpd_host_rxsec u_rxsec (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -398,6 +400,7 @@ module cpd_host
       .rd_i       (do_read),
       .hit_o      (rxsec_hit),
       .rdata_o    (rxsec_rdata),
+      .k_change_o (k_change),
       .ow_change_o(ow_change),
       .j2_change_o(j2_change)
   );
@@ -408,6 +411,7 @@ module cpd_host
       .status_i     (status_i),
       .rpt_valid_i  (rpt_valid_i),
       .rpt_i        (rpt_i),
+      .k_change_i   (k_change),
       .ow_change_i  (ow_change),
       .j2_change_i  (j2_change),
       .commit_done_i(commit_done),

@@ -122,6 +122,9 @@ FLOW_HOME ?= /opt/orfs/flow
 SYN_BUILD ?= large
 PNR_BUILD ?= small
 PNR_UNIT ?= cpd_hopp
+# units above 40,000 cells at the small build keep only arrays up to this size in flops
+PNR_TILE_UNITS := cpd_host cpd_mapper cpd_lo_rx
+PNR_TILE_BITS ?= $(if $(filter $(PNR_UNIT),$(PNR_TILE_UNITS)),1024)
 ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   WORK_HOME=$(CURDIR)/build/orfs NUM_CORES=$(JOBS)
 
@@ -133,7 +136,7 @@ synth:
 
 # the small build is far past 40,000 cells, so layout is run on one unit at a time
 pnr:
-	$(ORFS) CPD_BUILD=$(PNR_BUILD) CPD_UNIT=$(PNR_UNIT)
-	CPD_STAGE=final $(ORFS) CPD_BUILD=$(PNR_BUILD) CPD_UNIT=$(PNR_UNIT) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl \
-	  RUN_LOG_NAME_STEM=cpd_sta
+	$(ORFS) CPD_BUILD=$(PNR_BUILD) CPD_UNIT=$(PNR_UNIT) PNR_TILE_BITS=$(PNR_TILE_BITS)
+	CPD_STAGE=final $(ORFS) CPD_BUILD=$(PNR_BUILD) CPD_UNIT=$(PNR_UNIT) PNR_TILE_BITS=$(PNR_TILE_BITS) \
+	  run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=cpd_sta
 	$(PYTHON) syn/report.py pnr build/orfs/reports/asap7/$(PNR_UNIT)_$(PNR_BUILD)/base

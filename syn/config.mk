@@ -17,6 +17,17 @@ export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 export SYNTH_MEMORY_MAX_BITS = 4096
 
+# A layout build of one unit can set PNR_TILE_BITS below 4096, so that the RAM wrappers place every array
+# above that size in tiles. The memory limit follows, so an array left in flops above it fails synthesis.
+PNR_TILE_BITS ?=
+ifneq ($(PNR_TILE_BITS),)
+  ifneq ($(shell test $(PNR_TILE_BITS) -le 4096 2> /dev/null && echo ok),ok)
+    $(error PNR_TILE_BITS must be a number of bits up to 4096)
+  endif
+  export VERILOG_DEFINES += -D CPD_FLOP_BITS=$(PNR_TILE_BITS)
+  export SYNTH_MEMORY_MAX_BITS = $(PNR_TILE_BITS)
+endif
+
 # RAM tiles picked by the wrappers in rtl/common
 CPD_TILES = fakeregfile_64x64 fakeregfile_128x64 fakeram7_256x32 fakeram7_2048x39
 export ADDITIONAL_LEFS = $(foreach tile,$(CPD_TILES),$(PLATFORM_DIR)/lef/$(tile).lef)

@@ -12,8 +12,13 @@ module cpd_ram_1r1w #(
     output logic [ WIDTH-1:0] rdata_o
 );
 
-  // arrays above this size go to fakeregfile tiles, smaller ones stay in flops
+  // Arrays above this size go to tiles, smaller ones stay in flops. A layout build of one unit can lower
+  // it with CPD_FLOP_BITS to bring the unit under the cell limit of one layout.
+`ifdef CPD_FLOP_BITS
+  localparam int unsigned FLOP_BITS = `CPD_FLOP_BITS;
+`else
   localparam int unsigned FLOP_BITS = 4096;
+`endif
 
   if (WIDTH * DEPTH > FLOP_BITS) begin : g_tiles
     cpd_ram_tile_grid #(

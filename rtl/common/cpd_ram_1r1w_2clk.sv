@@ -13,7 +13,13 @@ module cpd_ram_1r1w_2clk #(
     output logic [ WIDTH-1:0] rdata_o
 );
 
+  // Arrays above this size go to tiles, smaller ones stay in flops. A layout build of one unit can lower
+  // it with CPD_FLOP_BITS to bring the unit under the cell limit of one layout.
+`ifdef CPD_FLOP_BITS
+  localparam int unsigned FLOP_BITS = `CPD_FLOP_BITS;
+`else
   localparam int unsigned FLOP_BITS = 4096;
+`endif
 
   // the fakeregfile times its read pins on rclk and its write pins on wclk alone, so one tile serves
   // both clocks, and the writer must keep reads off the word it is writing

@@ -1,17 +1,23 @@
 module cpd_ram_1rw #(
-  parameter int unsigned WIDTH  = 8,
-  parameter int unsigned DEPTH  = 64,
-  parameter int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter int unsigned WIDTH  = 8,
+    parameter int unsigned DEPTH  = 64,
+    parameter int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic              clk,
-  input  logic              en_i,
-  input  logic              we_i,
-  input  logic [ADDR_W-1:0] addr_i,
-  input  logic [ WIDTH-1:0] wdata_i,
-  output logic [ WIDTH-1:0] rdata_o
+    input  logic              clk,
+    input  logic              en_i,
+    input  logic              we_i,
+    input  logic [ADDR_W-1:0] addr_i,
+    input  logic [ WIDTH-1:0] wdata_i,
+    output logic [ WIDTH-1:0] rdata_o
 );
 
+  // Arrays above this size go to tiles, smaller ones stay in flops. A layout build of one unit can lower
+  // it with CPD_FLOP_BITS to bring the unit under the cell limit of one layout.
+`ifdef CPD_FLOP_BITS
+  localparam int unsigned FLOP_BITS = `CPD_FLOP_BITS;
+`else
   localparam int unsigned FLOP_BITS = 4096;
+`endif
 
   // one port, so a cycle is a read or a write, never both
   if (WIDTH * DEPTH > FLOP_BITS) begin : g_tiles

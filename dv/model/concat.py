@@ -189,3 +189,50 @@ def container_order(received, expected):
     for index, (_, vc4) in enumerate(expected):
         where.setdefault(vc4.tobytes(), index)
     return [where.get(vc4.tobytes(), -1) for _, vc4 in received]
+
+
+def broken_slots(n, table, groups):
+    """Output slots that must send AU-AIS because each takes a slot of a group that the map does not carry.
+
+    table gives per output slot the (line, slot) it takes, or None for the add input and unequipped slots.
+    groups gives per line the (leader, width) of every group on it.
+    """
+    broken = set()
+    for out, taken in enumerate(table):
+        if taken is None:
+            continue
+        line, slot = taken
+        for leader, width in groups.get(line, ()):
+            if slot not in group_slots(n, leader, width):
+                continue
+            if width == n:
+                carried = all(table[k] == (line, k) for k in range(n))
+            else:
+                stride = n // width
+                base = out % stride
+                carried = all(table[base + stride * i] == (line, leader + stride * i) for i in range(width))
+            if not carried:
+                broken.add(out)
+    return broken
+
+
+def au_ais_frames(geo, frames, slot):
+    """Per aligned scrambled frame, whether the slot is AU-AIS: H1, H2 and its columns outside row 3 all ones."""
+    cols = geo.soh_cols + slot + geo.n * np.arange(VC4_COLS)
+    rows = np.array([r for r in range(ROWS) if r != 3])
+    payload = (rows[:, None] * geo.cols + cols[None, :]).reshape(-1)
+    out = []
+    for line in frames:
+        frame = np.asarray(line, np.uint8) ^ geo.scramble_mask
+        pointer = (int(frame[geo.h1(slot)]), int(frame[geo.h2(slot)]))
+        out.append(pointer == (0xFF, 0xFF) and bool(np.all(frame[payload] == 0xFF)))
+    return out
+
+
+def concat_indicated(geo, frames, slot):
+    """Per aligned scrambled frame, whether the slot's H1 and H2 carry the concatenation indication."""
+    out = []
+    for line in frames:
+        frame = np.asarray(line, np.uint8) ^ geo.scramble_mask
+        out.append((int(frame[geo.h1(slot)]), int(frame[geo.h2(slot)])) == (H1_CONCAT, H2_CONCAT))
+    return out

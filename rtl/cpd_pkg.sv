@@ -114,6 +114,13 @@ package cpd_pkg;
     e1_t                  trib_slot;
   } cpd_tx_time_t;
 
+  // concatenated group that a byte belongs to, as its pointer generator sends it
+  typedef enum logic [1:0] {
+    GROUP_NONE = 2'd0,
+    GROUP_4C   = 2'd1,
+    GROUP_16C  = 2'd2
+  } cpd_group_e;
+
   // per-slot side band of the transmit-domain streams
   typedef struct packed {
     logic       au_ais;
@@ -123,6 +130,7 @@ package cpd_pkg;
     logic [1:0] mf;
     vc4_col_t   vc4_col;
     row_t       vc4_row;
+    cpd_group_e group;
   } cpd_side_t;
 
   // one transmit-domain byte

@@ -172,7 +172,8 @@ module cpd_top
   logic           j1_exp_busy [LINES];
   logic [N-1:0]   hopp_slip [LINES];
   logic           msp_east;
-  logic [N-1:0]   xc_group_ais [3];
+  logic [N-1:0]   xc_break_4c  [3];
+  logic [N-1:0]   xc_break_16c [3];
   logic           msp_switch;
   logic           trib_seq_err;
   logic           lo_change_a;
@@ -421,15 +422,15 @@ module cpd_top
 
   // VC-4 cross-connect and MSP
   cpd_vc4_xc_group u_vc4_xc_group (
-    .clk       (tx_clk),
-    .rst_n     (tx_rst_sync_n),
-    .cfg_tx_i  (cfg.xc_tx),
-    .cfg_a_i   (cfg.xc_a),
-    .cfg_b_i   (cfg.xc_b),
-    .msp_east_i(msp_east),
-    .ho_sts_i  (ho_sts),
-    .fs_i      (tm_xc.pos.fs),
-    .ais_o     (xc_group_ais)
+    .clk        (tx_clk),
+    .rst_n      (tx_rst_sync_n),
+    .cfg_tx_i   (cfg.xc_tx),
+    .cfg_a_i    (cfg.xc_a),
+    .cfg_b_i    (cfg.xc_b),
+    .msp_east_i (msp_east),
+    .fs_i       (tm_xc.pos.fs),
+    .break_4c_o (xc_break_4c),
+    .break_16c_o(xc_break_16c)
   );
 
   cpd_vc4_xc u_vc4_xc (
@@ -445,7 +446,8 @@ module cpd_top
     .add_i       (add_beat),
     .sf_i        (line_sf),
     .sd_i        (line_sd),
-    .group_ais_i (xc_group_ais),
+    .break_4c_i  (xc_break_4c),
+    .break_16c_i (xc_break_16c),
     .tx_o        (xc_tx_beat),
     .a_o         (xc_a_beat),
     .b_o         (xc_b_beat),

@@ -72,10 +72,10 @@ side-band fields.
      - in
      - Line SF and SD, bit 0 west
    * - cross-connect
-     - ``group_ais_i[3]``
+     - ``break_4c_i[3]``, ``break_16c_i[3]``
      - in
-     - Output slots that must send AU-AIS because they break a concatenated group, per output (0 transmit,
-       1 copy A, 2 copy B)
+     - Output slots whose map does not carry an AU-4-4c (AU-4-16c) of the slot they take, per output (0
+       transmit, 1 copy A, 2 copy B)
    * - cross-connect
      - ``tx_o``, ``a_o``, ``b_o``
      - out
@@ -94,14 +94,13 @@ side-band fields.
      - in
      - The three slot maps and the MSP selection, as given to the cross-connect
    * - group check
-     - ``ho_sts_i[2]``, ``fs_i``
+     - ``fs_i``
      - in
-     - Monitor status of both lines (only ``concat`` is used) and the frame start of the cross-connect's
-       ``tm_i``
+     - The frame start of the cross-connect's ``tm_i``
    * - group check
-     - ``ais_o[3]``
+     - ``break_4c_o[3]``, ``break_16c_o[3]``
      - out
-     - The mask for ``group_ais_i``
+     - The masks for ``break_4c_i`` and ``break_16c_i``
 
 POH generator
 -------------
@@ -266,40 +265,32 @@ change when the slot's previous source was a line whose ``sf_i`` bit was set at 
 Concatenated groups
 ~~~~~~~~~~~~~~~~~~~
 
-``cpd_vc4_xc_group`` decides which output slots break up an AU-4-4c or AU-4-16c and drives
-``group_ais_i``. The cross-connect sends such a slot as AU-AIS in the same way on all three outputs. Every
-byte of the slot outside the SOH is 0xFF with ``side.au_ais`` set, ``pl`` and ``j1`` are clear, the other
-side-band fields are 0 and ``side.renew`` keeps its value. The block is only built when N is 16. In every
-other build ``ais_o`` is 0.
+The cross-connect sends AU-AIS in place of every byte of a group that an output slot's map does not carry.
+The pointer processor marks every byte of a group member or leader in ``side.group`` (``GROUP_4C`` or
+``GROUP_16C``), and the POH monitor passes the mark on. A byte whose mark is ``GROUP_4C`` and whose output slot
+has its ``break_4c_i`` bit set, or whose mark is ``GROUP_16C`` and whose slot has its ``break_16c_i`` bit set,
+leaves as 0xFF with ``side.au_ais`` set, ``pl`` and ``j1`` clear, the other side-band fields 0 and
+``side.renew`` kept. The mask therefore follows the group byte by byte, on all three outputs alike, and it
+covers the first frame of a group as well as every later one.
 
-Group membership is derived from the ``concat`` bit of each line's monitor status with the monitor's own
-leader rule. A slot is in a group when it carries the indication or when it is the leader of a slot that
-does. The group of slot 0 is an AU-4-16c as soon as one of slots 1 to 3 carries the indication, and every
-other group is an AU-4-4c. Each output slot is resolved to a line and slot as the cross-connect does, with
-``XC_MSP`` standing for the line that ``msp_east_i`` selects, so a group is whole when its members come
-through ``XC_MSP`` and ``XC_WEST`` while west is selected. A source of ``XC_ADD``, ``XC_UNEQ`` or a code
-above 4 has no groups. An output slot j that takes member slot s of a group is masked unless one of the
-following holds:
+``cpd_vc4_xc_group`` drives the two masks from the slot maps alone. Each output slot is resolved to a line
+and slot as the cross-connect does, with ``XC_MSP`` standing for the line that ``msp_east_i`` selects. A
+source of ``XC_ADD``, ``XC_UNEQ`` or a code above 4 sets neither bit. For an output slot j that takes slot s
+of a line:
 
-* The group is an AU-4-4c with leader a, and output slot j mod 4 + 4i takes slot a + 4i of the same line
-  for every i from 0 to 3.
-* The group is an AU-4-16c, and every output slot i takes slot i of the same line.
+* ``break_4c`` is set unless output slot j mod 4 + 4i takes slot s mod 4 + 4i of the same line for every i
+  from 0 to 3, which is the AUG-4 grid of an AU-4-4c whose leader is s mod 4.
+* ``break_16c`` is set unless every output slot i takes slot i of the same line.
 
-All four slots of the AUG-4 (or all 16 slots) are checked, including those of a group that is still
-forming and has not yet shown the indication on every member.
+A group is therefore whole when its members come through ``XC_MSP`` and ``XC_WEST`` while west is selected.
+The block is only built when N is 16. In every other build both masks are 0, and the pointer processor marks
+no byte.
 
 The check runs in two register stages and its result is held in a third register that loads at the read
-side's frame start, N cycles after ``fs_i``. An output frame therefore uses the maps, the MSP selection
-and the membership as they stood N - 2 cycles after the ``fs_i`` that starts it. The maps change XC_IN_LAT
-cycles before ``fs_i`` and the MSP selection one cycle after it, so both are always settled for the frame
-they belong to. A change of membership later in the frame takes effect in the next output frame. A byte on
-``tx_o`` therefore sees a mask taken between 4 cycles and one frame plus 3 cycles before it leaves, and
-the mask never changes inside an output frame.
-
-Note that the monitor clears ``concat`` while a slot carries AU-AIS, and that the members of a forming or
-restarting group copy their leader's AU-AIS. The indication therefore first appears in the H1 and H2 of the
-frame in which the group leaves AU-AIS, and a map that breaks the group lets that one frame through from
-its H1 on. Every later frame is masked.
+side's frame start, N cycles after ``fs_i``. An output frame therefore uses the maps and the MSP selection as
+they stood N - 2 cycles after the ``fs_i`` that starts it. The maps change XC_IN_LAT cycles before ``fs_i``
+and the MSP selection one cycle after it, so both are always settled for the frame they belong to, and the
+masks never change inside an output frame.
 
 MSP selector
 ------------
@@ -409,11 +400,12 @@ The first two tests run in both builds with assertions on and start from random 
        lines, a reset alone) against a model of the priority rules, checking the selection and the
        one-cycle switch pulse at every frame start.
    * - ``dv/unit/test_vc4_xc_group.py``
-     - The group check alone, in both builds, against a Python copy of the rule. It covers the five examples
-       of the interface for a group in west AUG-4 1 on each of the three outputs, a group carried whole
-       with copies of three members elsewhere, AU-4-16c carried in place, rotated and with one slot from
-       the other line, ``XC_MSP`` mixed with ``XC_WEST`` across an MSP switch, the cycle after which a
-       change waits for the next frame, and 160 frames of random membership and maps.
+     - The group check alone, in both builds, against a Python copy of the masks. The masks applied to bytes
+       marked from a membership pattern must give the output slots of the interface's rule. It covers the
+       five examples of the interface for a group in west AUG-4 1 on each of the three outputs, a group
+       carried whole with copies of three members elsewhere, AU-4-16c carried in place, rotated and with
+       one slot from the other line, ``XC_MSP`` mixed with ``XC_WEST`` across an MSP switch, the cycle after
+       which a map change waits for the next frame, and 160 frames of random membership and maps.
    * - ``dv/unit/test_msp_wtr.py``
      - The selector alone, from a bench whose frame start comes every cycle. A revertive selection must
        return exactly ``wtr_frames`` frame starts after the first clean one for 1, 3, 65,535, 65,536,

@@ -171,8 +171,8 @@ because it reads only below the synchronized write pointer, and every word below
 least two ``tx_clk`` cycles before the pointer crossed. The small build's store is 640 bits and stays in
 flops.
 
-Two per-slot levels cross with ``cpd_sync_bits``: ``ok`` (slot in NORM and no ``rx_fail_i``) and ``conc``
-(slot in CONC). Each falls in the cycle after its condition ends. It rises only at the second receive frame
+Two per-slot levels cross with ``cpd_sync_bits``: ``ok`` (slot in NORM, no ``rx_fail_i`` and no forming
+group, see Concatenation) and ``conc`` (slot in CONC). Each falls in the cycle after its condition ends. It rises only at the second receive frame
 start after its condition began, so the whole store holds bytes written after the change before the
 transmit side relies on it.
 
@@ -272,6 +272,10 @@ Output stream
    * - ``side.au_ais``
      - every byte of the slot while it sends AU-AIS. H1, H2, H3, the fixed bytes and the payload are then
        ``0xFF`` and ``pl`` is clear.
+   * - ``side.group``
+     - every byte outside the SOH of a slot that belongs to a group, leader included: ``GROUP_16C`` when the
+       group's leader is slot 0 and one of slots 1 to 3 is a member, otherwise ``GROUP_4C``. ``GROUP_NONE``
+       on every other byte.
    * - other side-band fields
      - zero
 
@@ -290,9 +294,20 @@ On the receive side a member in CONC writes its byte of a column group only when
 column group, at the leader's write address, with the leader's J1 and discard flags. Its own write pointer
 still steps.
 
+A slot forms when its last pointer was a concatenation event and it is not in CONC. A forming slot has no
+``ok``, and neither has the slot that would lead it, with the leader rule applied to the slots that are in
+CONC or forming. The transmit side therefore sends AU-AIS on the whole group from the frame whose H1 and H2
+first carry the indication until every member is in CONC. A leader that reaches NORM before its members reach
+CONC (a group leaving AU-AIS, whose leader takes the NDF at once) or a single AU-4 whose slot turns into a
+member never leaves as a single AU-4. A member that was in NORM still counts the concatenation events in its
+run of 8 to LOP and joins the group three events later.
+
 On the transmit side the group membership is sampled at slot 0 of a column group. A member repeats its
 leader's decision of the same column group: it reads its own byte at the leader's read address, and copies
-the leader's AU-AIS, ``pl`` and label. Its H1/H2 carry the concatenation indication ``0x93``/``0xFF``. When a
+the leader's AU-AIS, ``pl`` and label. Its H1/H2 carry the concatenation indication ``0x93``/``0xFF``. The
+members and the leader mark every byte with ``side.group`` from the same column group on, so the
+cross-connect can mask a group that a slot map breaks from its first byte, although the POH monitor learns of
+the group only from the H1 and H2 of the frame in which it leaves AU-AIS. When a
 member joins or leaves a group, the leader restarts through AIS, FILL and HUNT, so the group comes back with
 common write and read addresses and an NDF. A slot that leaves a group restarts on its own.
 

@@ -177,7 +177,7 @@ class BeatLayout:
         self.col_w = max(1, (270 * n - 1).bit_length())
         self.slot_w = (n - 1).bit_length() if n > 1 else 1
         side = [("au_ais", 1), ("squelch", 1), ("renew", 1), ("mf_valid", 1), ("mf", 2),
-                ("vc4_col", 9), ("vc4_row", 4)]
+                ("vc4_col", 9), ("vc4_row", 4), ("group", 2)]
         fields = [("fs", 1), ("row", 4), ("col", self.col_w), ("slot", self.slot_w), ("soh", 1),
                   ("hptr", 1), ("pl", 1), ("j1", 1), ("data", 8)] + side
         self.shift = {}

@@ -629,8 +629,11 @@ module cpd_tb_top
   cp_group_16c_formed :
   cover property (@(posedge tx_clk) por_done && |(group_16c & ~group_16c_last));
   cp_group_split_ais :
-  cover property (@(posedge tx_clk) por_done && |{u_dut.xc_group_ais[0], u_dut.xc_group_ais[1],
-                                                   u_dut.xc_group_ais[2]});
+  cover property (@(posedge tx_clk) por_done && u_dut.u_vc4_xc.r1_live &&
+                  ((u_dut.u_vc4_xc.r1_byte[0].side.group == GROUP_4C &&
+                    u_dut.xc_break_4c[0][u_dut.u_vc4_xc.r1_pos.slot]) ||
+                   (u_dut.u_vc4_xc.r1_byte[0].side.group == GROUP_16C &&
+                    u_dut.xc_break_16c[0][u_dut.u_vc4_xc.r1_pos.slot])));
 
   // TU-12 pointer taken from a line tracker in the first frame after an MSP switch on SF
   logic renew_sf_seen = 1'b0;

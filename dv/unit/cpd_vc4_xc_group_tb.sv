@@ -8,36 +8,34 @@ module cpd_vc4_xc_group_tb
     input  cpd_xc_map_t [N-1:0] cfg_tx,
     input  cpd_xc_map_t [N-1:0] cfg_a,
     input  cpd_xc_map_t [N-1:0] cfg_b,
-    input  logic        [N-1:0] concat_w,
-    input  logic        [N-1:0] concat_e,
-    output logic        [N-1:0] ais_tx,
-    output logic        [N-1:0] ais_a,
-    output logic        [N-1:0] ais_b
+    output logic        [N-1:0] break_4c_tx,
+    output logic        [N-1:0] break_4c_a,
+    output logic        [N-1:0] break_4c_b,
+    output logic        [N-1:0] break_16c_tx,
+    output logic        [N-1:0] break_16c_a,
+    output logic        [N-1:0] break_16c_b
 );
 
-  cpd_ho_sts_t [N-1:0] ho_sts[2];
-  logic        [N-1:0] ais   [3];
-
-  // west sets every other status bit and east none, so only the concatenation bit can count
-  for (genvar s = 0; s < int'(N); s++) begin : g_sts
-    assign ho_sts[0][s] = {{($bits(cpd_ho_sts_t) - 1) {1'b1}}, concat_w[s]};
-    assign ho_sts[1][s] = {{($bits(cpd_ho_sts_t) - 1) {1'b0}}, concat_e[s]};
-  end
+  logic [N-1:0] break_4c [3];
+  logic [N-1:0] break_16c[3];
 
   cpd_vc4_xc_group u_group (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .cfg_tx_i  (cfg_tx),
-      .cfg_a_i   (cfg_a),
-      .cfg_b_i   (cfg_b),
-      .msp_east_i(msp_east),
-      .ho_sts_i  (ho_sts),
-      .fs_i      (fs),
-      .ais_o     (ais)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cfg_tx_i   (cfg_tx),
+      .cfg_a_i    (cfg_a),
+      .cfg_b_i    (cfg_b),
+      .msp_east_i (msp_east),
+      .fs_i       (fs),
+      .break_4c_o (break_4c),
+      .break_16c_o(break_16c)
   );
 
-  assign ais_tx = ais[0];
-  assign ais_a  = ais[1];
-  assign ais_b  = ais[2];
+  assign break_4c_tx  = break_4c[0];
+  assign break_4c_a   = break_4c[1];
+  assign break_4c_b   = break_4c[2];
+  assign break_16c_tx = break_16c[0];
+  assign break_16c_a  = break_16c[1];
+  assign break_16c_b  = break_16c[2];
 
 endmodule

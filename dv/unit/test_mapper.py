@@ -40,7 +40,7 @@ TM_FIELDS = [("fs", 1), ("row", 4), ("col", COL_W), ("slot", SLOT_W), ("mf", 2),
              ("sec", 1), ("ttb", 16), ("ttb_tick", 1), ("trib_slot", E1_W)]
 BEAT_FIELDS = [("fs", 1), ("row", 4), ("col", COL_W), ("slot", SLOT_W), ("soh", 1), ("hptr", 1),
                ("pl", 1), ("j1", 1), ("data", 8), ("au_ais", 1), ("squelch", 1), ("renew", 1),
-               ("mf_valid", 1), ("mf", 2), ("vc4_col", 9), ("vc4_row", 4)]
+               ("mf_valid", 1), ("mf", 2), ("vc4_col", 9), ("vc4_row", 4), ("group", 2)]
 REQ_FIELDS = [("valid", 1), ("write", 1), ("tbl", 4), ("index", 16), ("wdata", 32)]
 RSP_FIELDS = [("ready", 1), ("err", 1), ("rdata", 32)]
 

@@ -21,7 +21,7 @@ IDS = {XC_WEST: 1, XC_EAST: 2, XC_ADD: 3}
 MSP_CLEAR, MSP_LOCKOUT, MSP_FORCED_P, MSP_FORCED_W, MSP_MANUAL_P, MSP_MANUAL_W = range(6)
 
 # field widths of a transmit beat, least significant first
-FIELDS = [("vc4_row", 4), ("vc4_col", 9), ("mf", 2), ("mf_valid", 1), ("renew", 1), ("squelch", 1),
+FIELDS = [("group", 2), ("vc4_row", 4), ("vc4_col", 9), ("mf", 2), ("mf_valid", 1), ("renew", 1), ("squelch", 1),
           ("au_ais", 1), ("data", 8), ("j1", 1), ("pl", 1), ("hptr", 1), ("soh", 1), ("slot", SLOT_W),
           ("col", COL_W), ("row", 4), ("fs", 1)]
 

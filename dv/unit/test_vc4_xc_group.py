@@ -1,4 +1,4 @@
-"""AU-AIS mask of the VC-4 cross-connect for concatenated groups that a slot map breaks up."""
+"""Break masks of the VC-4 cross-connect for concatenated groups that a slot map does not carry."""
 
 import os
 import random
@@ -74,27 +74,67 @@ def expected_mask(table, concat, east):
     return mask
 
 
+def labels(concat):
+    """Group of every slot of one line as its pointer processor labels the bytes: 0 none, 1 AU-4-4c, 2 AU-4-16c."""
+    kinds = [0] * N
+    for lead, members in groups(concat).items():
+        kind = 2 if any(m % AUG != lead % AUG for m in members) else 1
+        for m in members:
+            kinds[m] = kind
+    return kinds
+
+
+def expected_breaks(table, east):
+    """Output slots whose map carries no AU-4-4c (no AU-4-16c) of the slot they take."""
+    if N != 16:
+        return 0, 0
+    taken = [resolve(e, east) for e in table]
+    break_4c = break_16c = 0
+    for j, t in enumerate(taken):
+        if t is None:
+            continue
+        line, s = t
+        if not all(taken[j % AUG + AUG * i] == (line, s % AUG + AUG * i) for i in range(AUG)):
+            break_4c |= 1 << j
+        if not all(taken[k] == (line, k) for k in range(N)):
+            break_16c |= 1 << j
+    return break_4c, break_16c
+
+
+def masked(table, breaks, concat, east):
+    """Output slots whose labelled bytes the cross-connect replaces with AU-AIS."""
+    break_4c, break_16c = breaks
+    mask = 0
+    for j, entry in enumerate(table):
+        t = resolve(entry, east)
+        if t is None:
+            continue
+        kind = labels(concat[t[0]])[t[1]]
+        if (kind == 1 and break_4c >> j & 1) or (kind == 2 and break_16c >> j & 1):
+            mask |= 1 << j
+    return mask
+
+
 class Bench:
     def __init__(self, dut):
         self.dut = dut
         self.maps = {o: [(XC_UNEQ, 0)] * N for o in OUTPUTS}
         self.concat = {XC_WEST: 0, XC_EAST: 0}
         self.east = 0
-        self.last = {o: 0 for o in OUTPUTS}
+        self.last = {o: (0, 0) for o in OUTPUTS}
 
     def apply(self):
         for o in OUTPUTS:
             getattr(self.dut, f"cfg_{o}").value = pack_map(self.maps[o])
-        self.dut.concat_w.value = self.concat[XC_WEST]
-        self.dut.concat_e.value = self.concat[XC_EAST]
         self.dut.msp_east.value = self.east
 
     def expect(self):
-        return {o: expected_mask(self.maps[o], self.concat, self.east) for o in OUTPUTS}
+        return {o: expected_breaks(self.maps[o], self.east) for o in OUTPUTS}
 
     async def read(self):
         await ReadOnly()
-        got = {o: int(getattr(self.dut, f"ais_{o}").value) for o in OUTPUTS}
+        got = {o: (int(getattr(self.dut, f"break_4c_{o}").value), int(getattr(self.dut, f"break_16c_{o}").value))
+               for o in OUTPUTS}
         await RisingEdge(self.dut.clk)
         return got
 
@@ -130,15 +170,19 @@ def check_frame(seen, before, after, what):
 
 
 async def run_case(bench, what, log=True):
-    """Apply the current maps at the frame start and check that the mask takes them for this frame."""
+    """Apply the current maps at the frame start, check that the breaks take them for this frame, and return
+    the output slots whose group bytes are masked, which must follow the rule of the interface."""
     old = bench.last
     want = bench.expect()
     seen = await bench.frame()
     check_frame(seen, old, want, what)
     bench.last = want
+    mask = {o: masked(bench.maps[o], seen[-1][o], bench.concat, bench.east) for o in OUTPUTS}
+    rule = {o: expected_mask(bench.maps[o], bench.concat, bench.east) for o in OUTPUTS}
+    assert mask == rule, f"{what}: masked {mask}, the rule gives {rule}"
     if log:
-        bench.dut._log.info(f"{what}: tx {want['tx']:04x} a {want['a']:04x} b {want['b']:04x}")
-    return want
+        bench.dut._log.info(f"{what}: tx {mask['tx']:04x} a {mask['a']:04x} b {mask['b']:04x}")
+    return mask
 
 
 def map_slots(table, pairs, src):
@@ -214,7 +258,7 @@ async def group_examples(dut):
 
 @cocotb.test()
 async def group_timing(dut):
-    """A change is taken up to N - 2 cycles after the frame start and otherwise held for a further frame."""
+    """A map change is taken up to N - 2 cycles after the frame start and otherwise held for a further frame."""
     bench = await start(dut)
     if N == 1:
         return
@@ -233,17 +277,7 @@ async def group_timing(dut):
     seen = await bench.frame(change_at=FRAME)
     check_frame(seen, bench.last, bench.expect(), "the frame after")
     bench.last = bench.expect()
-    assert bench.last["tx"] == 0
-
-    # the membership is sampled at the same point
-    bench.maps["tx"] = map_slots(bench.maps["tx"], [(1, 5), (5, 1)], XC_WEST)
-    await run_case(bench, "swap", log=False)
-    bench.concat = {XC_WEST: 0, XC_EAST: 0}
-    seen = await bench.frame(change_at=N - 1)
-    check_frame(seen, bench.last, bench.last, "group dissolves late in the frame")
-    seen = await bench.frame(change_at=FRAME)
-    check_frame(seen, bench.last, {o: 0 for o in OUTPUTS}, "group dissolved")
-    bench.last = {o: 0 for o in OUTPUTS}
+    assert bench.last["tx"] == (0, 0)
 
 
 @cocotb.test()

@@ -16,7 +16,8 @@ module cpd_vc4_xc
     input  cpd_tx_beat_t         add_i,
     input  logic         [  1:0] sf_i,
     input  logic         [  1:0] sd_i,
-    input  logic         [N-1:0] group_ais_i [3],
+    input  logic         [N-1:0] break_4c_i  [3],
+    input  logic         [N-1:0] break_16c_i [3],
     output cpd_tx_beat_t         tx_o,
     output cpd_tx_beat_t         a_o,
     output cpd_tx_beat_t         b_o,
@@ -274,8 +275,9 @@ module cpd_vc4_xc
             !(r1_byte[o].data[7:4] == NDF_ENABLE && r1_byte[o].data[1:0] == 2'b11)) begin
           out_next[o].data[7:4] = NDF_ENABLE;
         end
-        // a member of a concatenated group that this map breaks up
-        if (group_ais_i[o][r1_pos.slot]) begin
+        // a byte of a concatenated group that this map breaks up
+        if ((r1_byte[o].side.group == GROUP_4C && break_4c_i[o][r1_pos.slot]) ||
+            (r1_byte[o].side.group == GROUP_16C && break_16c_i[o][r1_pos.slot])) begin
           out_next[o].pl = 1'b0;
           out_next[o].j1 = 1'b0;
           out_next[o].data = 8'hFF;

@@ -219,10 +219,23 @@ module cpd_hopp_rx
   logic     [N-1:0] conc_now;
   logic     [N-1:0] ok_now;
 
+  // a forming group delivers nothing, members and leader alike, until every member is in CONC
+  logic     [N-1:0] showing;
+  logic     [N-1:0] forming;
+  logic     [N-1:0] leads_forming;
+
   always_comb begin
     for (int s = 0; s < int'(N); s++) begin
+      showing[s] = (st_q[s].conc_cnt != '0) || (st_q[s].state == RX_CONC);
+      forming[s] = (st_q[s].conc_cnt != '0) && (st_q[s].state != RX_CONC);
+    end
+    for (int s = 0; s < int'(N); s++) begin
+      leads_forming[s] = 1'b0;
+      for (int m = 1; m < int'(N); m++) begin
+        if ((m != s) && forming[m] && (lead_of(showing, m) == slot_t'(s))) leads_forming[s] = 1'b1;
+      end
       conc_now[s] = (st_q[s].state == RX_CONC) && !fail_i;
-      ok_now[s]   = (st_q[s].state == RX_NORM) && !fail_i;
+      ok_now[s]   = (st_q[s].state == RX_NORM) && !fail_i && !forming[s] && !leads_forming[s];
     end
   end
 

@@ -100,6 +100,7 @@ module cpd_hopp_tx
     au_ptr_t    unit;
     logic [1:0] phase;
     au_ptr_t    ptr;
+    cpd_group_e group;
   } stage2_t;
 
   typedef struct packed {
@@ -111,6 +112,7 @@ module cpd_hopp_tx
     byte_t      data;
     au_ptr_t    span;
     logic [1:0] phase;
+    cpd_group_e group;
   } stage3_t;
 
   function automatic slot_t lead_of(logic [N-1:0] conc, int unsigned s);
@@ -183,6 +185,31 @@ module cpd_hopp_tx
       end
     end
     if (!CONC_EN) grp_now = '0;
+  end
+
+  // group label of every slot, leader included
+  cpd_group_e group_of[N];
+
+  always_comb begin
+    logic spans;
+    spans = 1'b0;
+    for (int m = 1; m < int'(N) && m < 4; m++) spans = spans || grp_now[m];
+    for (int j = 0; j < int'(N); j++) begin
+      logic  leads;
+      slot_t head;
+      leads = 1'b0;
+      for (int m = 1; m < int'(N); m++) begin
+        if ((m != j) && grp_now[m] && (lead_of(grp_now, m) == slot_t'(j))) leads = 1'b1;
+      end
+      head = grp_now[j] ? lead_of(grp_now, j) : slot_t'(j);
+      if (!CONC_EN || !(grp_now[j] || leads)) begin
+        group_of[j] = GROUP_NONE;
+      end else if (spans && (head == '0)) begin
+        group_of[j] = GROUP_16C;
+      end else begin
+        group_of[j] = GROUP_4C;
+      end
+    end
   end
 
   // stage 2, one slot per cycle
@@ -439,6 +466,7 @@ module cpd_hopp_tx
       s2_q.unit <= s1_q.unit;
       s2_q.phase <= s1_q.phase;
       s2_q.ptr <= label_ptr;
+      s2_q.group <= s1_q.soh ? GROUP_NONE : group_of[s];
     end
   end
 
@@ -462,6 +490,7 @@ module cpd_hopp_tx
       s3_q.data <= s2_q.data;
       s3_q.span <= span;
       s3_q.phase <= s2_q.phase;
+      s3_q.group <= s2_q.group;
     end
   end
 
@@ -491,6 +520,7 @@ module cpd_hopp_tx
     s4_d.j1 = s3_q.pl && (s3_q.span == '0) && (s3_q.phase == 2'd0);
     s4_d.data = s3_q.data;
     s4_d.side.au_ais = s3_q.ais;
+    s4_d.side.group = s3_q.group;
     if (s3_q.pl) begin
       s4_d.side.vc4_col = label_col;
       s4_d.side.vc4_row = label_row;
@@ -545,6 +575,8 @@ module cpd_hopp_tx
   assert property (@(posedge clk) disable iff (!rst_n) s1_q.last |-> !adopt);
   a_leader_not_member :
   assert property (@(posedge clk) disable iff (!rst_n) grouped |-> !grp_now[lead]);
+  a_member_labelled :
+  assert property (@(posedge clk) disable iff (!rst_n) grouped |-> group_of[s] != GROUP_NONE);
   a_stage_fits :
   assert property (@(posedge clk) HOPP_TX_LAT >= STAGES);
 `endif

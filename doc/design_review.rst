@@ -227,10 +227,11 @@ rule) were reviewed in the same way, and the cases found while building and test
    * - T9
      - A slot map that splits an AU-4-4c carried its members to the output without AU-AIS.
      - Medium
-     - A group mask module applies the rule of the interface specification to the three maps. The frame in
-       which a group leaves AU-AIS still passes unmasked, because its membership is known only from that
-       frame's H1 and H2
-     - Unit test ``test_vc4_xc_group.py`` (the specification's examples and 160 random frames), top-level ``concat_split_map`` (expected failure)
+     - A group mask module applies the rule of the interface specification to the three maps. The pointer
+       processor marks every byte of a group in the side band, so the cross-connect masks the group from its
+       first byte, and a forming group stays in AU-AIS until every member is in CONC
+     - Unit test ``test_vc4_xc_group.py`` (the specification's examples and 160 random frames), top-level
+       ``concat_split_map`` and ``concat_split_forming``
    * - T10
      - The model placed V5 70 or 105 bytes away from the TU-12 pointer whenever a VC-4 started in the middle
        of a multiframe, so the design was seen to declare UNEQ and squelch the E1s.

@@ -62,9 +62,9 @@ Each unit document lists the checks of its own tests in detail. Tests marked 1, 
        every drop byte, the MSP selector with scripted and random SF, SD and commands, revertive and not
    * - ``test_vc4_xc_group.py``
      - 1, 16
-     - The group mask against a copy of the concatenation rule: the examples of the interface specification
-       on all three outputs, MSP and west members across a switch, 160 random frames, and the cycle from
-       which a map change applies
+     - The break masks against a copy of the concatenation rule, applied to marked bytes: the examples of the
+       interface specification on all three outputs, MSP and west members across a switch, 160 random
+       frames, and the cycle from which a map change applies
    * - ``test_msp_wtr.py``
      - 1
      - MSP wait-to-restore with a frame tick every cycle, exact at 1 to 16,777,215 frames and across the
@@ -279,7 +279,14 @@ E1s active on every slot. Known failures are marked ``xfail`` with their reason 
        group, and the formation of a group from independent AU-4s
    * - ``concat_split_map``
      - 16
-     - Maps that break a group or move part of it send AU-AIS on every output slot that takes a member
+     - Maps that break a group or move part of it send AU-AIS on every output slot that takes a member, in
+       every frame from the fifth, with the group carried whole beside them
+   * - ``concat_split_forming``
+     - 16
+     - Three groups form in one frame under maps that break them, one from AU-AIS, one from single AU-4s
+       and one from LOP. No blocked slot leaves AU-AIS for a frame of a group, a single AU-4 passes only
+       until the group's first frame and never with the concatenation indication, and the group from LOP
+       is carried whole to another AUG-4 beside its broken copy
 
 Cover points
 ------------
@@ -370,8 +377,8 @@ The group points exist in both builds but can fire only in the large build.
        a + 8 and a + 12 behind leader a) or an AU-4-16c (slots 1 to 15 behind slot 0)
      - ``concat_4c``, ``concat_16c``
    * - ``cp_group_split_ais``
-     - The group mask sends AU-AIS on an output slot because the slot map breaks a group
-     - ``concat_split_map``
+     - The cross-connect masks a byte of a group on the transmit output because the slot map breaks the group
+     - ``concat_split_map``, ``concat_split_forming``
    * - ``cp_msp_tracker_handover``
      - A copy A VC-12 beat carries the ``ndf`` mark within 64 cycles of a renewed byte whose old source had
        MSP SF, which is a pointer taken from a line tracker
@@ -703,10 +710,9 @@ Known issues
    * - Function arms that return are not measured
      - Verilator 5.052 places their counters after the ``return``. The 68 lines and 48 branches involved are
        excluded and their logic is judged at the call sites only.
-   * - Two top-level cases are expected failures
-     - ``msp_mid_multiframe_h4_3`` in ``test_top_protection.py`` and ``concat_split_map`` in
-       ``test_top_concat.py`` are marked ``xfail`` with their reasons. They still run to their end or first
-       failure, and their partial runs count in the figures.
+   * - One top-level case is an expected failure
+     - ``msp_mid_multiframe_h4_3`` in ``test_top_protection.py`` is marked ``xfail`` with its reason. It
+       still runs to its end or first failure, and its partial run counts in the figures.
    * - Observers behind some cover points
      - The SNCP timer points take SF from TU-AIS, TU-LOP, UNEQ, PLM and TIM only, so SD, commands and a
        disabled drop are not followed. ``cp_tx_ms_rdi_auto`` also fires at the start of most cases, because a

@@ -5,9 +5,8 @@ import top_sim
 LARGE = [
     ("concat_4c", 70),
     ("concat_16c", 70),
-    pytest.param("concat_split_map", 30, marks=pytest.mark.xfail(
-        strict=False, reason="a map that splits a group lets the frame in which the group leaves AU-AIS through: "
-                             "each of the seven blocked output slots carried the members in 1 of 7 frames")),
+    ("concat_split_map", 30),
+    ("concat_split_forming", 45),
 ]
 
 

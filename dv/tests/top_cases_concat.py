@@ -12,7 +12,10 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import regs  # noqa: E402
 from model import BitShifter, StmBuilder, StmParser  # noqa: E402
-from model.concat import ConcatSource, container_order, form_group, group_slots, parse_groups  # noqa: E402
+from model.concat import (  # noqa: E402
+    ConcatSource, au_ais_frames, broken_slots, concat_indicated, container_order, form_group, group_slots,
+    parse_groups,
+)
 from model.sdh import VC4_COLS, Geometry  # noqa: E402
 from top_cases import bring_up  # noqa: E402
 
@@ -262,6 +265,15 @@ async def concat_16c(dut):
                       f"first frame)")
 
 
+def map_table(*parts):
+    """Per output slot the (line, slot) it takes, from (output slots, source slots, line) parts."""
+    table = [None] * N
+    for outs, srcs, line in parts:
+        for out, src in zip(outs, srcs):
+            table[out] = (line, src)
+    return table
+
+
 @cocotb.test()
 async def concat_split_map(dut):
     """A map that breaks a group up or moves part of it sends AU-AIS on those slots and is accepted."""
@@ -284,23 +296,95 @@ async def concat_split_map(dut):
     await h.run_frames(12)
     h.stop()
 
-    blocked = [s for s, _ in swapped + partial]
+    table = map_table(([s for s, _ in swapped], [s for _, s in swapped], "w"),
+                      ([s for s, _ in partial + whole], [s for _, s in partial + whole], "e"))
+    blocked = sorted(broken_slots(N, table, {"w": [(1, 4)], "e": [(2, 4)]}))
+    assert blocked == sorted(s for s, _ in swapped + partial), f"the rule blocks {blocked}"
     frames = tx_frames(h, "w")[4:]
-    seen = {}
-    for slot in blocked:
-        cols = GEO.soh_cols + slot + N * np.arange(VC4_COLS)
-        rows = [r for r in range(9) if r != 3]
-        bad = 0
-        for line in frames:
-            frame = np.asarray(line, np.uint8) ^ GEO.scramble_mask
-            pointer = (int(frame[GEO.h1(slot)]), int(frame[GEO.h2(slot)]))
-            payload = frame[(np.array(rows)[:, None] * GEO.cols + cols[None, :]).reshape(-1)]
-            if pointer != (0xFF, 0xFF) or not np.all(payload == 0xFF):
-                bad += 1
-        seen[slot] = bad
+    seen = {slot: au_ais_frames(GEO, frames, slot).count(False) for slot in blocked}
     dut._log.info(f"frames without AU-AIS per blocked output slot, of {len(frames)}: {seen}")
     rx_e = parse_groups(GEO, h.sent["e"], [(2, 4)])[2]
     carried = check_carried("tx_w slots 2, 6, 10, 14 from east", parse_groups(GEO, tx_frames(h, "w"), [(2, 4)])[2],
                             rx_e, 0, 4, settle=2)
     dut._log.info(f"whole group alongside: {carried} (containers, not found, jumps)")
     assert not any(seen.values()), f"output slots without AU-AIS (frames): {seen}"
+
+
+@cocotb.test()
+async def concat_split_forming(dut):
+    """Groups that form from AU-AIS, from single AU-4s and from LOP under maps that break them leak no frame."""
+    h, apb, host = await bring_up(dut, rx_w_ppm=4.0, rx_e_ppm=-4.0)
+    pointers_w = [522] * N
+    for slot, pointer in zip(group_slots(N, 3, 4), (90, 260, 522, 611)):
+        pointers_w[slot] = pointer
+    west = StmBuilder(N, {}, pointers=pointers_w)
+    east = StmBuilder(N, {}, pointers=[500] * N, j0_text="CPD EAST")
+    from_ais = form_group(west, 1, 4, ConcatSource(4, seed=71, text="CPD AIS 4C"), 333, ndf=False)
+    from_ais.ais = True
+    lop_slots = group_slots(N, 2, 4)
+    for slot in lop_slots:
+        for _ in range(40):
+            east.script_au(slot, "invalid")
+    h.play_line("w", west, BitShifter(2))
+    h.play_line("e", east, BitShifter(7))
+
+    # AUG-4 1 of west swapped, three of AUG-4 3 of west in place, AUG-4 2 of east swapped and also carried whole
+    # to AUG-4 0
+    parts = [([1, 5, 9, 13], [5, 1, 9, 13], "w"), ([3, 7, 11], [3, 7, 11], "w"),
+             ([2, 6, 10, 14], [2, 6, 14, 10], "e"), ([0, 4, 8, 12], lop_slots, "e")]
+    for outs, srcs, line in parts:
+        await map_slots(host, "tx", zip(outs, srcs), regs.XC_WEST if line == "w" else regs.XC_EAST)
+    await map_slots(host, "tx", [(15, 0)], regs.XC_UNEQ)
+    await host.commit()
+    h.start_capture(keep_egress=False)
+    await h.run_frames(10)
+
+    # the three groups form in the same frame
+    formed_tx = len(h.tx_frames)
+    from_ais.ais = False
+    form_group(west, 3, 4, ConcatSource(4, seed=73, text="CPD AU4 4C"), 200)
+    form_group(east, 2, 4, ConcatSource(4, seed=75, text="CPD LOP 4C"), 444)
+    formed_w = west.number
+    formed_e = east.number
+    await h.run_frames(20)
+    status = {line: [await apb.read(regs.ho_sts(index, s)) for s in range(N)] for index, line in enumerate("we")}
+    h.stop()
+
+    # every group formed on its line
+    for line, leader in (("w", 1), ("w", 3), ("e", 2)):
+        sts = status[line]
+        members = group_slots(N, leader, 4)
+        assert not sts[leader] & (HO_CONCAT | regs.HO_AU_AIS) and all(sts[s] & HO_CONCAT for s in members[1:]), (
+            f"{line} group {members} not formed: status {[hex(sts[s]) for s in members]}")
+
+    table = map_table(*parts)
+    groups = {"w": [(1, 4), (3, 4)], "e": [(2, 4)]}
+    blocked = broken_slots(N, table, groups)
+    assert blocked == {1, 5, 9, 13, 3, 7, 11, 2, 6, 10, 14}, f"the rule blocks {sorted(blocked)}"
+    frames = tx_frames(h, "w")
+    ais = {slot: au_ais_frames(GEO, frames, slot) for slot in sorted(blocked)}
+    dut._log.info(f"groups queued in transmit frame {formed_tx}, AU-AIS per blocked slot and frame: "
+                  + " ".join(f"{slot}:" + "".join("a" if a else "-" for a in ais[slot]) for slot in ais))
+
+    # from AU-AIS and from LOP the upstream never sends an AU-4 on these slots
+    for slot in [1, 5, 9, 13, 2, 6, 10, 14]:
+        leaked = [i for i, a in enumerate(ais[slot]) if i >= 4 and not a]
+        assert not leaked, f"blocked slot {slot}: frames {leaked} without AU-AIS"
+
+    # single AU-4s pass until the group's first frame, and never with the concatenation indication. The player
+    # holds one line frame behind the one being sent, so the group's first H1 is received within two frames of
+    # the queueing, and the transmit frame that takes it is the last that may carry the old AU-4.
+    for slot in [3, 7, 11]:
+        indicated = [i for i, c in enumerate(concat_indicated(GEO, frames, slot)) if c]
+        assert not indicated, f"blocked slot {slot}: concatenation indication in frames {indicated}"
+        last = max([i for i, a in enumerate(ais[slot]) if not a], default=-1)
+        assert 4 <= last <= formed_tx + 3, (
+            f"blocked slot {slot}: last frame without AU-AIS is {last}, groups queued in frame {formed_tx}")
+        assert all(ais[slot][last + 1:]), f"blocked slot {slot} left AU-AIS again"
+
+    # the group from LOP carried whole alongside
+    rx_e = parse_groups(GEO, h.sent["e"], [(2, 4)], first=formed_e)[2]
+    tx_e = parse_groups(GEO, frames, [(0, 4)])[0]
+    carried = check_carried("tx_w slots 0, 4, 8, 12 from east AUG-4 2", tx_e, rx_e, 0, 4, settle=formed_tx)
+    dut._log.info(f"group from LOP carried whole: {carried} (containers, not found, jumps, first frame); "
+                  f"west groups formed from received frame {formed_w}, east from {formed_e}")

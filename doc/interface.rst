@@ -301,11 +301,11 @@ line marks each byte it passes on with the group that the slot belongs to, and t
 each marked byte on an output slot that does not carry the group. No frame of a group therefore leaves on such
 a slot, including the frame in which the group leaves AU-AIS, whether it forms from AU-AIS, from LOP or from
 single AU-4s. While a group forms, its members and its leader send AU-AIS on every output, from the frame
-whose H1 and H2 first carry the concatenation indication on a member until every member that carries it has
-been accepted (three frames in a row). A slot that carried a single AU-4 before therefore stops at that H1, and
-so does the AU-4 of the slot that will lead it. Only the bytes ahead of that H1 (rows 0 to 2 of the frame)
-still leave as the last bytes of the old VC-4, because nothing marks them as part of a group before the
-pointer arrives.
+whose H1 and H2 first carry the concatenation indication on a member until the pointer interpreter has
+accepted every member that carries it, as given in :doc:`units/hopp`. A slot that carried a single AU-4
+before therefore stops at that H1, and so does the AU-4 of the slot that will lead it. Only the bytes ahead
+of that H1 (rows 0 to 2 of the frame) still leave as the last bytes of the old VC-4, because nothing marks
+them as part of a group before the pointer arrives.
 
 .. list-table:: Examples at N = 16, source AU-4-4c in AUG-4 1 (slots 1, 5, 9, 13)
    :header-rows: 1

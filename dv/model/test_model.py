@@ -299,3 +299,26 @@ def test_concatenated_group_round_trip():
     assert all(parser.concat_ok)
     b3 = [e for e in parser.b3_errors[0] if e is not None]
     assert len(b3) > 20 and not any(b3)
+
+
+def test_broken_slots_examples():
+    """The examples of the interface for an AU-4-4c in west AUG-4 1, and an AU-4-16c."""
+    from model.concat import broken_slots
+
+    def table(outs, srcs, line="w"):
+        entries = [None] * 16
+        for out, src in zip(outs, srcs):
+            entries[out] = (line, src)
+        return entries
+
+    group = {"w": [(1, 4)]}
+    assert broken_slots(16, table([1, 5, 9, 13], [1, 5, 9, 13]), group) == set()
+    assert broken_slots(16, table([3, 7, 11, 15], [1, 5, 9, 13]), group) == set()
+    assert broken_slots(16, table([1, 5, 9, 13], [5, 1, 9, 13]), group) == {1, 5, 9, 13}
+    assert broken_slots(16, table([3, 7, 11], [1, 5, 9]), group) == {3, 7, 11}
+    assert broken_slots(16, table([4, 8, 12, 0], [1, 5, 9, 13]), group) == {0, 4, 8, 12}
+    assert broken_slots(16, table([1, 5, 9, 13], [1, 5, 9, 13], "e"), group) == set()
+    whole = table(range(16), range(16))
+    assert broken_slots(16, whole, {"w": [(0, 16)]}) == set()
+    whole[7] = ("e", 7)
+    assert broken_slots(16, whole, {"w": [(0, 16)]}) == set(range(16)) - {7}

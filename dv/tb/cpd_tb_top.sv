@@ -187,6 +187,74 @@ module cpd_tb_top
     end
   end
 
+  // transmit frame position, locked to the first framing word seen on tx_w_data
+  localparam logic [31:0] WORD_LAST = 3 * N + 2;
+
+  logic [39:0] tx_word_last = '0;
+  logic [47:0] tx_word;
+  logic tx_word_seen;
+  logic tx_locked = 1'b0;
+  logic [31:0] tx_pos = 0;
+  logic [31:0] tx_frame = 0;
+  logic [31:0] tx_word_stray = 0;
+  logic [31:0] tx_word_missing = 0;
+
+  assign tx_word = {tx_word_last, tx_w_data};
+  assign tx_word_seen = tx_word == 48'hF6F6F6_282828;
+
+  always @(posedge tx_clk) begin
+    tx_word_last <= tx_word[39:0];
+    if (!tx_locked) begin
+      if (tx_word_seen) begin
+        tx_locked <= 1'b1;
+        tx_pos <= WORD_LAST + 1;
+      end
+    end else begin
+      if (tx_word_seen && tx_pos != WORD_LAST) tx_word_stray <= tx_word_stray + 1;
+      if (!tx_word_seen && tx_pos == WORD_LAST) tx_word_missing <= tx_word_missing + 1;
+      tx_pos <= tx_pos == FB - 1 ? 0 : tx_pos + 1;
+      if (tx_pos == FB - 1) tx_frame <= tx_frame + 1;
+    end
+  end
+
+  // Line error inserter on the way into the loop. The testbench loads entries of {ports, mask, index,
+  // frame}, sorted by frame and index, and each one flips the mask bits of one transmit byte. An entry that
+  // is already past when it comes up is skipped and counted.
+  localparam int ERR_ENTRIES = 256;
+  localparam int ERR_W = 58;
+
+  logic [ERR_ENTRIES*ERR_W-1:0] err_table;
+  logic [31:0] err_entries = 0;
+  logic [31:0] err_next = 0;
+  logic [31:0] err_applied = 0;
+  logic [31:0] err_missed = 0;
+  logic [ERR_W-1:0] err_entry;
+  logic [47:0] err_key;
+  logic [47:0] tx_key;
+  logic err_pending;
+  logic err_hit;
+  logic [7:0] err_w_mask;
+  logic [7:0] err_e_mask;
+
+  assign err_entry = err_table[err_next[7:0]*ERR_W+:ERR_W];
+  assign err_key = err_entry[47:0];
+  assign tx_key = {tx_pos[15:0], tx_frame};
+  assign err_pending = tx_locked && err_next < err_entries;
+  assign err_hit = err_pending && err_key == tx_key;
+  assign err_w_mask = err_hit && err_entry[56] ? err_entry[55:48] : '0;
+  assign err_e_mask = err_hit && err_entry[57] ? err_entry[55:48] : '0;
+
+  always @(posedge tx_clk) begin
+    if (err_hit) begin
+      err_next    <= err_next + 1;
+      err_applied <= err_applied + 1;
+    end else if (err_pending && (err_key[31:0] < tx_frame ||
+                                 (err_key[31:0] == tx_frame && err_key[47:32] < tx_pos[15:0]))) begin
+      err_next   <= err_next + 1;
+      err_missed <= err_missed + 1;
+    end
+  end
+
   // loopback, written on tx_clk and read on the receive clock at the same frequency
   logic [7:0] loop_w_mem[LOOP_DEPTH];
   logic [7:0] loop_e_mem[LOOP_DEPTH];
@@ -197,8 +265,8 @@ module cpd_tb_top
   logic [15:0] loop_e_pair = '0;
 
   always @(posedge tx_clk) begin
-    loop_w_mem[loop_wr[LOOP_AW-1:0]] <= tx_w_data;
-    loop_e_mem[loop_wr[LOOP_AW-1:0]] <= tx_e_data;
+    loop_w_mem[loop_wr[LOOP_AW-1:0]] <= tx_w_data ^ err_w_mask;
+    loop_e_mem[loop_wr[LOOP_AW-1:0]] <= tx_e_data ^ err_e_mask;
     loop_wr <= loop_wr + 1;
   end
 

@@ -14,6 +14,8 @@ from model.sdh import Geometry  # noqa: E402
 NOMINAL_HZ = 19.44e6
 IN_W = 48
 EG_W = 40
+ERR_ENTRIES = 256
+ERR_W = 58
 
 
 def half_period_fs(n, ppm):
@@ -132,6 +134,32 @@ class Harness:
                 sequence += 1
                 nseq.value = sequence
             await taken.value_change
+
+    # line errors on the loop
+
+    def load_line_errors(self, errors):
+        """Load the loop's error inserter with {(frame, index): (west mask, east mask)}.
+
+        Frames are counted on tx_w_data from the first framing word seen, and index is the byte's place in its
+        frame. The whole table must be loaded before its first frame is sent.
+        """
+        table = 0
+        entries = sorted(errors.items())
+        assert len(entries) <= ERR_ENTRIES, f"{len(entries)} line errors, the inserter holds {ERR_ENTRIES}"
+        for number, ((frame, index), (west, east)) in enumerate(entries):
+            assert west == east or not west or not east, f"frame {frame} byte {index}: two masks in one entry"
+            ports = int(bool(west)) | int(bool(east)) << 1
+            word = frame | index << 32 | (west or east) << 48 | ports << 56
+            table |= word << (ERR_W * number)
+        self.dut.err_table.value = table
+        self.dut.err_entries.value = len(entries)
+
+    def line_error_counts(self):
+        """Entries applied and missed by the inserter, framing words out of place and missing on tx_w_data."""
+        dut = self.dut
+        return {"applied": _to_int(dut.err_applied), "missed": _to_int(dut.err_missed),
+                "stray": _to_int(dut.tx_word_stray), "missing": _to_int(dut.tx_word_missing),
+                "frame": _to_int(dut.tx_frame), "locked": _to_int(dut.tx_locked)}
 
     # tributary ingress
 
@@ -257,12 +285,31 @@ def unwrap16(values):
 
 
 def window_ptp(times, values, window):
-    """Largest peak-to-peak of values over any span of the given length in times."""
+    """Largest peak-to-peak of values over any span of the given length in times, which must be in order."""
+    times = np.asarray(times)
+    values = np.asarray(values)
+    if values.size == 0:
+        return 0.0
+    assert np.all(np.diff(times) >= 0), "times out of order"
+
+    # every span ends at one sample and starts at the first sample within the window before it
+    last = np.arange(values.size)
+    first = np.searchsorted(times, times - window, side="left")
+    level = np.frexp(last - first + 1)[1] - 1
+
+    # maxima and minima over runs of 2^k samples, two overlapping runs per span
     worst = 0.0
-    start = 0
-    for end in range(len(values)):
-        while times[end] - times[start] > window:
-            start += 1
-        span = values[start:end + 1]
-        worst = max(worst, float(span.max() - span.min()))
+    highs = values
+    lows = values
+    for k in range(int(level.max()) + 1):
+        if k:
+            half = 1 << (k - 1)
+            highs = np.maximum(highs[:-half], highs[half:])
+            lows = np.minimum(lows[:-half], lows[half:])
+        hit = level == k
+        if hit.any():
+            begin = first[hit]
+            end = last[hit] - (1 << k) + 1
+            spread = np.maximum(highs[begin], highs[end]) - np.minimum(lows[begin], lows[end])
+            worst = max(worst, float(spread.max()))
     return worst

@@ -10,8 +10,11 @@ independent calculation in the test, never from the design.
 The top-level tests run ``cpd_top`` inside the harness ``dv/tb/cpd_tb_top.sv``. The harness generates the
 three clocks on a femtosecond grid, plays the line and tributary streams from frame-sized buffers, captures
 both transmit lines and the tributary egress, and can loop the transmit line back to both receive ports with
-a delay and a bit offset. Python therefore wakes once per frame in bulk traffic. Each unit also runs alone
-in a small SystemVerilog harness under ``dv/unit``.
+a delay and a bit offset. Python therefore wakes once per frame in bulk traffic. On the way into the loop the
+harness can flip chosen bits of chosen transmit bytes, from a table that the test loads once. Frames are
+counted from the first framing word seen on ``tx_w_data``, and the harness counts the entries applied, the
+entries found already past, and framing words out of place. Each unit also runs alone in a small
+SystemVerilog harness under ``dv/unit``.
 
 Every test starts from random initial state (``+verilator+rand+reset+2``), runs with assertions on and uses a
 fixed seed. The design assertions in the top-level harness are enabled once every clock domain has seen its
@@ -244,7 +247,11 @@ E1s active on every slot. Known failures are marked ``xfail`` with their reason 
        length
    * - ``second_counters``
      - 1
-     - One-second counters over the 8,000-frame boundary against the model sums of B1, B2 and M1
+     - One-second counters of both lines over the 8,000-frame boundary, with the line looped in the harness
+       and B2 bursts and M1 values laid on the west line. The expected B1, B2 and M1 sums come from the BIP
+       of the error pattern and the M1 values sent. M1 also carries the design's own B2 count back, so
+       the values laid on the line are placed where no count is pending, and one of them is above 24 to
+       read as zero
 
 .. list-table:: ``test_top_status.py``
    :header-rows: 1

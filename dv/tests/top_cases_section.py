@@ -15,6 +15,7 @@ import regs  # noqa: E402
 from harness import half_period_fs  # noqa: E402
 from model import BitShifter, E1Source, StmBuilder, StmParser, crc7, trace_frame  # noqa: E402
 from model.sdh import VC4_COLS, Geometry  # noqa: E402
+from model.sdh import bip8, bip24n, popcount8  # noqa: E402
 from top_cases import access_after, bring_up, check_segments  # noqa: E402
 
 N = int(os.environ.get("CPD_N", "1"))
@@ -1011,64 +1012,108 @@ async def alarm_tree(dut):
             assert not kept and fall == offset, f"offset {offset}: clear after the event gave {outcome[offset]}"
 
 
+# second_counters: errors laid on the looped west line by the harness, counted by the frame whose check finds them
+SECOND_BOUNDARY = 8000
+SECOND_GUARD = 20
+SECOND_BURSTS = (range(40, 52), range(8030, 8040))
+SECOND_M1 = {60: 7, 72: 8, 84: 9, 96: 0x86, 108: 0x3C, 8048: 3, 8058: 4}
+
+
+def m1_count(byte):
+    """REI carried by an M1 byte, as G.707 gives it for the build."""
+    if N > 1:
+        return byte
+    value = byte & 0x7F
+    return value if value <= 24 else 0
+
+
+def second_plan():
+    """Line errors {(frame, index): (west mask, east mask)} and the counts they give, by counting frame."""
+    errors = {}
+    for burst in SECOND_BURSTS:
+        for frame in burst:
+            for index, mask in b2_errors(1 + frame % 5):
+                errors[frame, index] = (mask, 0)
+    for frame, value in SECOND_M1.items():
+        errors[frame, GEO.m1()] = (value, 0)
+
+    # BIP is linear, so the checks of a clean line disturbed by a pattern count the pattern's own BIP against
+    # the pattern in the next frame's B1 and B2 bytes
+    patterns = {}
+    for (frame, index), (mask, _) in errors.items():
+        patterns.setdefault(frame, np.zeros(FC, np.uint8))[index] ^= mask
+    zero = np.zeros(FC, np.uint8)
+    counts = {}
+    for frame in sorted(set(patterns) | {f + 1 for f in patterns}):
+        before = patterns.get(frame - 1, zero)
+        now = patterns.get(frame, zero)
+        counts[frame] = {
+            "B1": popcount8(bip8(before) ^ now[GEO.at(1, 0)]),
+            "B2": popcount8(bip24n(before, GEO) ^ now[GEO.b2()]),
+            "M1": 0,
+        }
+
+    # The design sends its own B2 count back in M1, which the loop returns, and an inserted M1 value is read as
+    # sent only where no such count is pending.
+    for frame, value in SECOND_M1.items():
+        busy = [f for f in range(frame - 6, frame) if counts.get(f, {}).get("B2")]
+        assert not busy, f"M1 inserted in frame {frame} meets the returned B2 counts of frames {busy}"
+        counts[frame]["M1"] += m1_count(value)
+    for frame in list(counts):
+        if counts[frame]["B2"]:
+            counts.setdefault(frame + 1, {"B1": 0, "B2": 0, "M1": 0})["M1"] += counts[frame]["B2"]
+    near = [f for f in counts if any(counts[f].values()) and abs(f - SECOND_BOUNDARY) < SECOND_GUARD]
+    assert not near, f"counts in frames {near} too close to the one-second boundary"
+    return errors, counts
+
+
+def interval_sums(counts, first, last):
+    sums = {"B1": 0, "B2": 0, "M1": 0}
+    for frame, values in counts.items():
+        if first <= frame < last:
+            for key in sums:
+                sums[key] += values[key]
+    return sums
+
+
 @cocotb.test()
 async def second_counters(dut):
-    """One-second counters over the 8,000-frame boundary against the model's B1, B2 and M1 sums."""
-    h, apb, host = await bring_up(dut)
-    h.keep_sent = False
-    west, east = await idle_lines(dut, h)
+    """One-second counters over the 8,000-frame boundary against the B1, B2 and M1 sums of the line error plan."""
+    # all three clocks in phase, which takes a quarter less simulation time than spread edges
+    h, apb, host = await bring_up(dut, loop=True)
+    errors, counts = second_plan()
+    state = h.line_error_counts()
+    assert state["locked"] and state["frame"] < min(f for f, _ in errors) - 10, f"inserter state {state}"
+    h.load_line_errors(errors)
     counters = host.counters
-    numbers = {"B1": counters.b1(0), "B2": counters.b2(0), "M1": counters.m1(0)}
-    parser = StmParser(N, tu12=False)
-    source_frame = west.next_frame
-
-    def parsed_frame():
-        line = source_frame()
-        parser.frame(line)
-        return line
-
-    west.next_frame = parsed_frame
-    first_interval = range(40, 52)
-    second_interval = range(8030, 8040)
-    for frame in list(first_interval) + list(second_interval):
-        west.error_plan[frame] = b2_errors(1 + frame % 5)
-    for frame in (60, 61, 62, 8050, 8051):
-        west.at(frame, m1=(frame % 7) + 3)
-        west.at(frame + 1, m1=0)
+    numbers = {line: {"B1": counters.b1(line), "B2": counters.b2(line), "M1": counters.m1(line)} for line in (0, 1)}
     await sim_frames(7990)
     status_before = await apb.read(regs.CNT_STATUS)
-    snapshot_before = {k: await host.counter(v, regs.BANK_SNAPSHOT) for k, v in numbers.items()}
+    snapshot_before = {k: await host.counter(v, regs.BANK_SNAPSHOT) for k, v in numbers[0].items()}
     await sim_frames(80)
     status_after = await apb.read(regs.CNT_STATUS)
-    banks = {bank: {k: await host.counter(v, bank) for k, v in numbers.items()}
-             for bank in (regs.BANK_SNAPSHOT, regs.BANK_CURRENT, regs.BANK_TOTAL)}
-    h.stop()
-    records = parser.records
+    banks = {line: {bank: {k: await host.counter(v, bank) for k, v in numbers[line].items()}
+                    for bank in (regs.BANK_SNAPSHOT, regs.BANK_CURRENT, regs.BANK_TOTAL)} for line in (0, 1)}
+    state = h.line_error_counts()
 
-    def sums(frames):
-        total = {"B1": 0, "B2": 0, "M1": 0}
-        for index in frames:
-            rec = records[index + 1]
-            total["B1"] += rec["b1_errors"] or 0
-            total["B2"] += rec["b2_errors"] or 0
-        for index in frames:
-            value = records[index]["m1"] & 0x7F
-            total["M1"] += value if value <= 24 else 0
-        return total
-
-    frames_one = [f for f in range(2, 4000)]
-    frames_two = [f for f in range(8020, len(records) - 1)]
-    expected_one = sums(frames_one)
-    expected_two = sums(frames_two)
+    expected_one = interval_sums(counts, 0, SECOND_BOUNDARY)
+    expected_two = interval_sums(counts, SECOND_BOUNDARY, state["frame"])
+    dut._log.info(f"inserter {state}, {len(errors)} entries")
     dut._log.info(f"before the boundary CNT_STATUS 0x{status_before:x}, snapshot {snapshot_before}")
-    dut._log.info(f"after it CNT_STATUS 0x{status_after:x}, banks {banks}")
-    dut._log.info(f"model: first interval {expected_one}, second interval {expected_two}")
+    dut._log.info(f"after it CNT_STATUS 0x{status_after:x}, west banks {banks[0]}, east banks {banks[1]}")
+    dut._log.info(f"plan: first interval {expected_one}, second interval {expected_two}")
+    assert state["applied"] == len(errors) and not state["missed"], f"inserter {state}, {len(errors)} entries"
+    assert not state["stray"] and not state["missing"], f"framing word out of place on tx_w: {state}"
+    assert max(counts) + 6 < state["frame"], f"run ended at frame {state['frame']}, counts until {max(counts)}"
     assert status_before & 0x1FFFF == 0 and snapshot_before == {"B1": 0, "B2": 0, "M1": 0}
     assert status_after & 0xFFFF == 1 and status_after >> 16 & 1, f"CNT_STATUS 0x{status_after:x}"
-    assert banks[regs.BANK_SNAPSHOT] == expected_one, "snapshot bank differs from the first interval"
-    assert banks[regs.BANK_CURRENT] == expected_two, "current bank differs from the second interval"
+    west = banks[0]
+    assert west[regs.BANK_SNAPSHOT] == expected_one, "snapshot bank differs from the first interval"
+    assert west[regs.BANK_CURRENT] == expected_two, "current bank differs from the second interval"
     total = {k: expected_one[k] + expected_two[k] for k in expected_one}
-    assert banks[regs.BANK_TOTAL] == total, "total bank differs from the sum of both intervals"
+    assert west[regs.BANK_TOTAL] == total, "total bank differs from the sum of both intervals"
+    clean = {"B1": 0, "B2": 0, "M1": 0}
+    assert all(values == clean for values in banks[1].values()), f"east counters {banks[1]} on a clean line"
 
 
 async def los_levels(dut, apb):

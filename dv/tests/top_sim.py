@@ -32,6 +32,9 @@ class _Verilator(type(get_runner("verilator"))):
     def _build_command(self):
         commands = super()._build_command()
         commands[0] = [arg for arg in commands[0] if arg != "--public-flat-rw"]
+        # Verilator compiles its model and runtime at -Os. The top-level cases are long runs, and -O2 makes them
+        # about an eighth faster for a fifth more compile time.
+        commands[1] += ["OPT_FAST=-O2", "OPT_GLOBAL=-O2"]
         return commands
 
 

@@ -95,7 +95,8 @@ def main():
 
     # Beside the test run, rows go one per reserved core. Once the marker file is gone, they take every core.
     beside_cpus = {int(c) for c in args.beside_cpus.split(",") if c}
-    pending = list(rows)
+    # a row expected to survive runs its whole test, so it starts first and does not finish the run alone
+    pending = sorted(rows, key=lambda row: row["id"] not in waived and row["id"] not in open_rows)
     results = {}
     active = [0]
     gate = threading.Condition()

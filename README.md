@@ -85,7 +85,9 @@ pytest-xdist and NumPy (`dv/requirements.txt`).
 CI runs `.ci/run`, which installs the Python packages and runs `make lint` and `make elab` side by side, then
 `make test` with coverage collection and its report. On 6 cores or more, `make formal` and `make mutants` run
 beside the tests on two cores of their own (the tests take the rest), and the mutant rows left when the tests
-end spread over every core. On a smaller machine every stage runs alone at full width.
+end spread over every core. On a smaller machine the proofs run one task at a time beside the tests, and the
+mutants follow at full width with the coverage report beside them. Mutant rows that are expected to survive
+run their whole test and start first.
 `make synth`, `make pnr` and `make gates` need the OpenROAD flow in `$FLOW_HOME` and take longer than CI
 allows.
 

@@ -4,6 +4,8 @@ import fcntl
 import hashlib
 import os
 import re
+import shutil
+import tempfile
 from pathlib import Path
 
 from cocotb_tools.runner import get_results, get_runner
@@ -25,6 +27,59 @@ BUILD_ARGS = [
 ]
 if COVERAGE:
     BUILD_ARGS += ["--coverage-line", "--coverage-user"]
+
+
+# compiled Verilator runtime, shared by every build with the same flags, mutant builds included
+RUNTIME = REPO / "build" / "verilated"
+
+
+def _make_list(text, name):
+    match = re.search(rf"^{name} \+?= \\\n((?:  .*\\\n)*)", text, re.MULTILINE)
+    return match.group(1).replace("\\", "").split() if match else []
+
+
+class Verilator(type(get_runner("verilator"))):
+    """Verilator runner that takes the compiled runtime library from an earlier build with the same flags.
+
+    Each build would otherwise compile the same runtime sources again, about 20 s of CPU.
+    """
+
+    make_args = ()
+
+    def _build_command(self):
+        commands = super()._build_command()
+        commands[1] += list(self.make_args)
+        return commands
+
+    def _execute(self, cmds, cwd):
+        if len(cmds) != 2 or cmds[1][0] != "make":
+            return super()._execute(cmds, cwd)
+        super()._execute(cmds[:1], cwd)
+        build_dir = Path(self.build_dir)
+        classes = (build_dir / "Vtop_classes.mk").read_text()
+        model = (build_dir / "Vtop.mk").read_text()
+        names = _make_list(classes, "VM_GLOBAL_FAST") + _make_list(classes, "VM_GLOBAL_SLOW")
+        root = re.search(r"^VERILATOR_ROOT = (.*)$", model, re.MULTILINE)
+        runtime = Path(root.group(1).strip() if root else os.environ.get("VERILATOR_ROOT", "")) / "include"
+        key = hashlib.sha1(repr((
+            re.findall(r"^VM_\w+ = .*$", classes, re.MULTILINE), _make_list(model, "VM_USER_CFLAGS"),
+            [arg for arg in cmds[1] if "=" in arg], os.environ.get("CXX"), os.environ.get("CXXFLAGS"),
+            shutil.which(os.environ.get("CXX", "c++")),
+            [(f.name, f.stat().st_mtime_ns, f.stat().st_size) for f in sorted(runtime.glob("verilated*"))],
+        )).encode()).hexdigest()[:12]
+        store = RUNTIME / key
+        for name in names:
+            for suffix in (".o", ".d"):
+                if (store / (name + suffix)).exists():
+                    shutil.copyfile(store / (name + suffix), build_dir / (name + suffix))
+        super()._execute(cmds[1:], cwd)
+        store.mkdir(parents=True, exist_ok=True)
+        for name in names:
+            for suffix in (".o", ".d"):
+                if not (store / (name + suffix)).exists() and (build_dir / (name + suffix)).exists():
+                    with tempfile.NamedTemporaryFile(dir=store, delete=False) as part:
+                        shutil.copyfile(build_dir / (name + suffix), part.name)
+                    os.replace(part.name, store / (name + suffix))
 
 
 def coverage_plusargs(build_dir, run_name):
@@ -73,7 +128,7 @@ def build(toplevel, sources, n=1, extra_build_args=()):
         fcntl.flock(lock, fcntl.LOCK_EX)
         if not stamp.exists() or stamp.stat().st_mtime < newest:
             stamp.unlink(missing_ok=True)
-            get_runner("verilator").build(
+            Verilator().build(
                 sources=[str(s) for s in sources],
                 hdl_toplevel=toplevel,
                 build_dir=build_dir,

@@ -7,7 +7,7 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 import cpd_sim  # noqa: E402
-from cocotb_tools.runner import get_results, get_runner  # noqa: E402
+from cocotb_tools.runner import get_results  # noqa: E402
 
 HERE = Path(__file__).resolve().parent
 HARNESS = cpd_sim.REPO / "dv" / "tb" / "cpd_tb_top.sv"
@@ -22,19 +22,20 @@ GATES_WRAP = cpd_sim.REPO / "dv" / "gates"
 STDCELL = Path(os.environ.get("FLOW_HOME", "/opt/orfs/flow")) / "platforms" / "asap7" / "verilog" / "stdcell"
 
 
-class _Verilator(type(get_runner("verilator"))):
+class _Verilator(cpd_sim.Verilator):
     """Verilator runner that makes only the harness public.
 
     With every design signal public the Verilator front end of the whole block runs out of memory, and Python
     needs nothing below the harness.
     """
 
+    # Verilator compiles its model and runtime at -Os. The top-level cases are long runs, and -O2 makes them
+    # about an eighth faster for a fifth more compile time.
+    make_args = ("OPT_FAST=-O2", "OPT_GLOBAL=-O2")
+
     def _build_command(self):
         commands = super()._build_command()
         commands[0] = [arg for arg in commands[0] if arg != "--public-flat-rw"]
-        # Verilator compiles its model and runtime at -Os. The top-level cases are long runs, and -O2 makes them
-        # about an eighth faster for a fifth more compile time.
-        commands[1] += ["OPT_FAST=-O2", "OPT_GLOBAL=-O2"]
         return commands
 
 

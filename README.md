@@ -87,7 +87,9 @@ CI runs `.ci/run`, which installs the Python packages and runs `make lint` and `
 beside the tests on two cores of their own (the tests take the rest), and the mutant rows left when the tests
 end spread over every core. On a smaller machine the proofs run one task at a time beside the tests, and the
 mutants follow at full width with the coverage report beside them. Mutant rows that are expected to survive
-run their whole test and start first.
+run their whole test and start first. Every Verilator build, mutant builds included, takes the compiled
+Verilator runtime from `build/verilated` when an earlier build with the same flags left it there, and the
+top-level harness is compiled at `-O2`.
 `make synth`, `make pnr` and `make gates` need the OpenROAD flow in `$FLOW_HOME` and take longer than CI
 allows.
 

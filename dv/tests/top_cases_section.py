@@ -1080,7 +1080,7 @@ def interval_sums(counts, first, last):
 async def second_counters(dut):
     """One-second counters over the 8,000-frame boundary against the B1, B2 and M1 sums of the line error plan."""
     # all three clocks in phase, which takes a quarter less simulation time than spread edges
-    h, apb, host = await bring_up(dut, loop=True)
+    h, apb, host = await bring_up(dut, loop=True, loop_shift=3)
     errors, counts = second_plan()
     state = h.line_error_counts()
     assert state["locked"] and state["frame"] < min(f for f, _ in errors) - 10, f"inserter state {state}"

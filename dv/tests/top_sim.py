@@ -30,8 +30,9 @@ class _Verilator(cpd_sim.Verilator):
     """
 
     # Verilator compiles its model and runtime at -Os. The top-level cases are long runs, and -O2 makes them
-    # about an eighth faster for a fifth more compile time.
-    make_args = ("OPT_FAST=-O2", "OPT_GLOBAL=-O2")
+    # about an eighth faster for a fifth more compile time. A netlist build is mostly compile time, so it keeps
+    # -Os.
+    make_args = () if GATES or GATES_UNITS else ("OPT_FAST=-O2", "OPT_GLOBAL=-O2")
 
     def _build_command(self):
         commands = super()._build_command()

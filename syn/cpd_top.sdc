@@ -79,13 +79,17 @@ if {[llength $store_from] > 0} {
 # Configuration snapshot (cpd_cfg_cdc). The snapshot is still from the commit until its toggle has crossed
 # two receive flops, so the capture into the receive domain is bounded to one period.
 set snap_to [get_cells -quiet {*u_cfg_cdc.stage_cfg* *u_cfg_cdc.cfg_o*}]
-# the same cells carry no instance prefix when cpd_cfg_cdc is laid out alone
-if {[info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) eq "cpd_cfg_cdc"} {
-  set snap_to [get_cells -quiet {stage_cfg* cfg_o*}]
-}
 if {[llength $snap_to] > 0 && [lsearch $clocks tx_clk] >= 0} {
   set_max_delay $clk_period -ignore_clock_latency -from [get_clocks tx_clk] -to $snap_to
   set_false_path -hold -from [get_clocks tx_clk] -to $snap_to
+}
+
+# Laid out alone, cpd_cfg_cdc has no tx_clk port, and its snapshot input is taken as an rx_clk input. The
+# same one-period bound and no hold check are then applied from the snapshot port itself.
+set snap_ports [get_ports -quiet snap_i*]
+if {[llength $snap_ports] > 0 && [lsearch $clocks tx_clk] < 0} {
+  set_max_delay $clk_period -from $snap_ports
+  set_false_path -hold -from $snap_ports
 }
 
 # Level synchronizers (cpd_sync_bits) carry quasi-static levels and toggles, each bit on its own, so their

@@ -254,10 +254,30 @@ visit period of the expiry. The hold-off (``SNCP_HOLDOFF``, 0x01E8) and the two 
 selection where it was. A request that arrives while wait-to-restore runs stops it, and the full
 wait-to-restore time starts again once no request is left.
 
-A resume time is counted from the instant the defect is declared, or for a command from the instant the
-selector moves. From then until the E1 resumes it carries all-ones. A switch between two copies whose
-delays differ makes the E1 skip or repeat that differential delay once, and the bits on either side of the
-switch are each in order.
+A resume time is counted from the instant the defect is declared, or for a command or the end of
+wait-to-restore from the instant the selector moves. From then until the E1 resumes it carries all-ones.
+
+Every MSP switch is a hit, whatever moved the selector (forced or manual command, SD, SF or the end of
+wait-to-restore). The VC-4s that it moves are the drop copy slots whose source is the MSP-selected line,
+and the rule below applies to every E1 whose selected SNCP copy is dropped from one of them. A change of a
+drop copy slot's source from one line VC-4 to another by a new slot map is a hit in the same way.
+
+* The E1 sends bits of the old line, in order, in no byte issued later than 2 x 63 x N cycles after the
+  selector moves.
+* From then until it resumes, every byte it issues is all-ones.
+* It resumes within 8 frames with bits of the new line, in order. No bit that the old line delivered
+  before the switch is sent after the all-ones, and the first bit sent after them comes later in the E1's
+  source than the last bit sent before them, so a bit is skipped but never repeated.
+
+The hit lasts 5 frames (``MSP_HIT_FRAMES``) from the first byte of the moved VC-4 after the switch, which
+the low-order lanes report as TU-AIS on all its positions. The desynchronizer counts every byte written
+before the end of the hit as sent and restarts from the bytes written after it. The third point therefore
+holds while the new line's copy of the E1 lags the old one by less than 1,280 UI (5 frames). A larger
+lag repeats its excess once. An SNCP selector whose hold-off is shorter than the hit sees it as SF on that
+copy and can move to its other copy.
+
+An SNCP switch between two copies whose delays differ makes the E1 skip or repeat that differential delay
+once, and the bits on either side of the switch are each in order.
 
 An SNCP hand-over changes the TU-12 pointer that the desynchronizer follows, so it counts as pointer
 activity for the jitter target. Across a hand-over the egress phase moves only in steps of at most 1/8 UI

@@ -262,7 +262,7 @@ wait-to-restore). The VC-4s that it moves are the drop copy slots whose source i
 and the rule below applies to every E1 whose selected SNCP copy is dropped from one of them. A change of a
 drop copy slot's source from one line VC-4 to another by a new slot map is a hit in the same way.
 
-* The E1 sends bits of the old line, in order, in no byte issued later than 2 x 63 x N cycles after the
+* The E1 sends bits of the old line, in order, in no byte issued later than 3 x 63 x N cycles after the
   selector moves.
 * From then until it resumes, every byte it issues is all-ones.
 * It resumes within 8 frames with bits of the new line, in order. No bit that the old line delivered

@@ -105,6 +105,53 @@ class B2Monitor:
         return out
 
 
+# MSP hit
+
+MSP_HIT_FRAMES = 5
+MSP_LAST_OLD_VISITS = 3
+MSP_RESUME_FRAMES = 8
+
+
+def msp_hit_faults(cycles, data, runs, stray, instant, frame_cycles, n, origin=None, until=None):
+    """One E1's egress against the hit rule of an MSP switch made at instant.
+
+    runs are (first byte, end byte, source bit, bits) in byte order and stray the bytes found nowhere in the
+    source. Bits of the old line may leave up to three visit periods after the switch, then only all-ones until
+    the E1 resumes, within 8 frames of origin (the declaration, or the switch itself), with a source bit later
+    than the last one sent before, and from then on one unbroken run up to until. Returns the resume delay in
+    frames from origin, or None, and the faults.
+    """
+    origin = instant if origin is None else origin
+    until = cycles[-1] + 1 if until is None else until
+    cut = instant + MSP_LAST_OLD_VISITS * 63 * n
+    faults = []
+    before = [r for r in runs if cycles[r[0]] <= cut]
+    after = [r for r in runs if cut < cycles[r[0]] < until]
+    if before and cycles[before[-1][1] - 1] > cut:
+        faults.append(f"old bits until {int(cycles[before[-1][1] - 1] - instant)} cycles after the switch")
+    if not after:
+        return None, faults + ["no data after the switch"]
+    back = cycles[after[0][0]]
+    delay = (back - origin) / frame_cycles
+    if delay > MSP_RESUME_FRAMES:
+        faults.append(f"resumed {delay:.2f} frames after the switch or declaration")
+    gap = (cycles > cut) & (cycles < back)
+    if before:
+        gap &= np.arange(cycles.size) >= before[-1][1]
+    if np.any(np.asarray(data)[gap] != 0xFF):
+        faults.append("data other than all-ones before the E1 resumed")
+    if before and after[0][2] < before[-1][2] + before[-1][3]:
+        faults.append(f"{before[-1][2] + before[-1][3] - after[0][2]} source bits repeated")
+    for first, second in zip(after, after[1:]):
+        if second[2] != first[2] + first[3] or second[0] != first[1]:
+            faults.append(f"broken after resuming, {int(cycles[second[0]] - instant)} cycles after the switch")
+            break
+    late = [i for i in stray if back < cycles[i] < until]
+    if late:
+        faults.append(f"{len(late)} bytes found nowhere in the source after resuming")
+    return delay, faults
+
+
 # hand-over phase
 
 def handover_figures(cycles, residual, instant, frame_cycles, ui=16, settle=64, span=32):

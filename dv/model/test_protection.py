@@ -9,8 +9,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 from model import E1Source, Geometry, StmBuilder, StmParser  # noqa: E402
 from model.desync import data_next_to_v  # noqa: E402
 from model.protection import (  # noqa: E402
-    B2Monitor, b2_error_masks, data_byte_offsets, handover_figures, ms_ais_declared, ripple_instant,
-    timer_span, tu12_gap_slots,
+    B2Monitor, b2_error_masks, data_byte_offsets, handover_figures, ms_ais_declared, msp_hit_faults,
+    ripple_instant, timer_span, tu12_gap_slots,
 )
 
 GEO = Geometry(1)
@@ -72,3 +72,40 @@ def test_handover_figures_of_a_ramp():
     residual = np.where(cycles < 100 * frame, 0.0, np.minimum((cycles - 100 * frame) / frame * 2, 48.0))
     step, move, ptp = handover_figures(cycles, np.round(residual), 100 * frame, frame)
     assert step <= 0.0625 and move == 3.0 and ptp == 0.0
+
+
+def hit_egress(resume_frame, first_new_bit, last_old_cycle):
+    """Egress of one E1 every 100 cycles around a switch at cycle 20000, as bytes and runs."""
+    frame = 2430
+    cycles = np.arange(0, 40 * frame, 100)
+    data = np.full(cycles.size, 0xFF)
+    old = cycles <= last_old_cycle
+    back = int(np.searchsorted(cycles, resume_frame * frame + 20000))
+    data[old] = 0x55
+    data[back:] = 0x33
+    end = int(np.nonzero(old)[0][-1]) + 1
+    runs = [(0, end, 0, 8 * end), (back, cycles.size, first_new_bit, 8 * (cycles.size - back))]
+    return cycles, data, runs
+
+
+@pytest.mark.parametrize("resume, first_bit, last_old, expect", [
+    (5.5, 3000, 20100, None),
+    (8.5, 3000, 20100, "resumed"),
+    (5.5, 1000, 20100, "repeated"),
+    (5.5, 3000, 20300, "old bits"),
+])
+def test_msp_hit_rule(resume, first_bit, last_old, expect):
+    cycles, data, runs = hit_egress(resume, first_bit, last_old)
+    delay, faults = msp_hit_faults(cycles, data, runs, [], 20000, 2430, 1)
+    assert abs(delay - resume) < 0.05
+    if expect is None:
+        assert faults == []
+    else:
+        assert len(faults) == 1 and expect in faults[0], faults
+
+
+def test_msp_hit_rule_sees_data_in_the_gap():
+    cycles, data, runs = hit_egress(5.5, 3000, 20100)
+    data[300] = 0x12
+    _, faults = msp_hit_faults(cycles, data, runs, [300], 20000, 2430, 1)
+    assert any("all-ones" in f for f in faults)

@@ -315,7 +315,6 @@ package cpd_pkg;
 
   typedef struct packed {
     logic       ok;
-    logic       old_sf;
     tu_ptr_t    ptr;
     logic [1:0] just;
   } cpd_lo_take_t;

@@ -166,22 +166,26 @@ the slot's row 3 pointer bytes, which happens at most once per frame. The first 
 such an edge forces that position into the AIS state. Leaving AIS then takes an
 NDF or three equal pointers, as it would after real AIS.
 
-``side.renew`` marks the first frame after a slot's source changed. The position takes that TU-12's
-pointer from the new line's tracker (described below), if the tracker holds one, when the new source is a
-line and the old copy had failed. That is the case when ``from_i.old_sf`` is set (the old source is a line
-with MSP SF, which covers every MSP switch on SF) or when the position is not in NORM at its first renewed
-byte (its old source was in AU-AIS, squelch, TU-AIS or TU-LOP). The position goes to NORM at once with the new pointer and
-the ``ndf`` mark, and a justification that the tracker accepted at V2 of the current multiframe is applied
-as if the lane had seen it (a decrement from byte 72 and an increment from byte 73 on). The byte index comes from the new line's
-multiframe phase in ``side.mf``, so VC-12 beats continue from the first byte of the new source. The
-position reports TU-AIS in its status from the change until it issues the next V5. The desynchronizer
-restarts at that V5 in any case, and the AIS makes it refill the store from there. The E1 therefore waits
-only for the next V5 and the refill. A change away from a healthy copy (a forced or manual switch, a switch
-on SD, or a map change) does not take the tracker's pointer, because the E1 would then join the two
-copies' bit streams within a frame and repeat bits whenever the new copy lags the old one.
+``side.renew`` marks the first frame after a slot's source changed. When the new source is a line, the
+position takes that TU-12's pointer from the new line's tracker (described below) at its first renewed byte,
+if the tracker holds one, whatever the state of the old copy. The position goes to NORM at once with the new
+pointer and the ``ndf`` mark, and a justification that the tracker accepted at V2 of the current multiframe
+is applied as if the lane had seen it (a decrement from byte 72 and an increment from byte 73 on). The byte
+index comes from the new line's multiframe phase in ``side.mf``, so VC-12 beats continue from the first byte
+of the new source. The position reports TU-AIS in its status from the change until it issues the next V5.
 
-In every other case the interpreter arms fast acquisition, forgets any V1 it holds and any pending
-justification, and stops issuing beats. The first V1/V2 pair that follows, with SS = 10, p below 140 and
+A change to a line source (an MSP switch or a new slot map) is also a hit on the whole slot. From the first
+non-SOH byte of the renewed frame until the fifth frame start of the lane's input after it (``HIT_FRAMES``
+= 5), ``sts_o``, ``pub_o`` and the host status word show TU-AIS for all 63 positions of the slot, as for
+slot AIS. The SNCP selector then squelches every E1 that reads this copy, and the desynchronizer counts every
+byte written up to the end of the hit as sent. An E1 therefore resumes with bits that the new line delivered
+at the end of the hit, which repeats nothing as long as the new copy lags the old one by less than 5 frames,
+and it resumes when 13 of those bytes are in the store, about 0.4 frame after the hit ends. The VC-12 beats
+of the slot are not held back during the hit, so the monitor and the destuffer are already in step with the
+new copy when it ends.
+
+When the new source is not a line, or the tracker holds no pointer, the interpreter arms fast acquisition,
+forgets any V1 it holds and any pending justification, and stops issuing beats. The first V1/V2 pair that follows, with SS = 10, p below 140 and
 NDF within one bit of either 1001 or 0110, puts the position into NORM at once with the ``ndf`` mark, from
 whatever state it was in. Any other pointer word disarms fast acquisition, and the position then waits for
 a normal pointer that matches, an NDF or three equal pointers. An E1 behind such a slot therefore resumes
@@ -363,7 +367,7 @@ delivered exactly once and in order.
        are relabelled with equal pointers.
 
 The bench drives ``from_i`` with ``line`` at 0, so every source change takes the acquisition path. The
-hand-over from the line trackers is exercised by the top-level MSP cases.
+hand-over from the line trackers and the hit are exercised by the top-level MSP cases.
 
 Both runs pass. The longest wait from a source change to the first VC-12 beat of a position was 1.70 frames
 after AU-AIS at ``N = 1`` and 4.92 frames from NORM at ``N = 16``, against the limit of six frames that

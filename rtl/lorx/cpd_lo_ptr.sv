@@ -258,9 +258,8 @@ module cpd_lo_ptr
       nxt.gen       = proc_gen;
     end
 
-    // first byte after a source change, the tracker's pointer is taken only where the old copy had failed,
-    // because joining two healthy copies at once repeats bits when the new copy lags
-    if (proc_renew && !nxt.renew_seen && in_take_i.ok && (in_take_i.old_sf || nxt.state != TU_NORM)) begin
+    // first byte after a source change, the new line's pointer is taken at once
+    if (proc_renew && !nxt.renew_seen && in_take_i.ok) begin
       nxt.state     = TU_NORM;
       nxt.ptr       = in_take_i.ptr;
       nxt.just      = just_e'(in_take_i.just);

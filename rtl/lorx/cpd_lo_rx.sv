@@ -27,6 +27,8 @@ module cpd_lo_rx
   localparam int unsigned EXP_W = $clog2(EXP_DEPTH);
   localparam int unsigned HOST_W = 64;
   localparam logic [3:0] TBL_OWN_STS = (LANE == 0) ? TBL_LO_STS_A : TBL_LO_STS_B;
+  localparam int unsigned HIT_FRAMES = 5;
+  localparam int unsigned HIT_W = $clog2(HIT_FRAMES + 1);
 
   function automatic slot_t slot_of(tpos_t pos);
     slot_t slot;
@@ -100,6 +102,36 @@ module cpd_lo_rx
     end
   end
 
+  // A change of source to a line VC-4 (an MSP switch or a new map) is a hit on the whole slot. Its
+  // positions show TU-AIS from the first byte of the change until the fifth frame start after it, so the
+  // desynchronizer drops every byte written before the end and a new copy that lags is never replayed.
+  logic [N-1:0][HIT_W-1:0] slot_hit_count;
+  logic [N-1:0]            slot_hit;
+  logic [N-1:0]            slot_down;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_hit_count <= '0;
+    end else begin
+      if (beat_q.pos.fs) begin
+        for (int s = 0; s < int'(N); s++) begin
+          if (slot_hit_count[s] != '0) slot_hit_count[s] <= slot_hit_count[s] - 1'b1;
+        end
+      end
+      if (!beat_q.soh && beat_q.side.renew && from_q.line && !init) begin
+        slot_hit_count[beat_q.pos.slot] <= HIT_W'(HIT_FRAMES);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < int'(N); s++) begin
+      slot_hit[s] = (slot_hit_count[s] != '0);
+    end
+  end
+
+  assign slot_down = slot_ais | slot_hit;
+
   // column decode from the labels
   /* verilator lint_off UNUSEDSIGNAL */
   // poh and stuff columns carry no TU-12 byte, so only tu is tested
@@ -130,9 +162,11 @@ module cpd_lo_rx
   logic               tu_fs;
   logic               proc_fs;
   tpos_t              tu_src_pos;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // old_sf is not needed, every change to a line takes the tracker's pointer
   cpd_xc_from_t       tu_from;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic               proc_line;
-  logic               proc_old_sf;
   logic               proc_east;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -149,7 +183,6 @@ module cpd_lo_rx
       tu_src_pos <= '0;
       tu_from  <= '0;
       proc_line <= 1'b0;
-      proc_old_sf <= 1'b0;
       proc_east <= 1'b0;
     end else begin
       tu_valid <= dec_tu & ~init;
@@ -164,7 +197,6 @@ module cpd_lo_rx
       tu_src_pos <= dec_src_pos;
       tu_from  <= from_q;
       proc_line <= tu_from.line;
-      proc_old_sf <= tu_from.old_sf;
       proc_east <= tu_from.east;
     end
   end
@@ -199,8 +231,7 @@ module cpd_lo_rx
   );
 
   always_comb begin
-    take        = proc_east ? take_e : take_w;
-    take.old_sf = proc_old_sf;
+    take = proc_east ? take_e : take_w;
     if (!proc_line) take.ok = 1'b0;
   end
 
@@ -401,7 +432,7 @@ module cpd_lo_rx
           if (reg_req_i.valid && !init) begin
             host_word     <= reg_req_i.index[0];
             host_sts_read <= req_sts;
-            host_slot_ais <= slot_ais[slot_of(host_pos)];
+            host_slot_ais <= slot_down[slot_of(host_pos)];
             if (req_exp) begin
               if (int'(req_exp_index) >= int'(EXP_DEPTH)) begin
                 rsp.err    <= 1'b1;
@@ -489,20 +520,20 @@ module cpd_lo_rx
       .change_o     (mon_change)
   );
 
-  // a slot in AU-AIS or squelch shows TU-AIS on all its positions at once
-  logic [N-1:0] slot_ais_last;
+  // a slot in AU-AIS, squelch or a hit shows TU-AIS on all its positions at once
+  logic [N-1:0] slot_down_last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sts_slot_ais  <= 1'b0;
-      pub_slot_ais  <= 1'b0;
-      slot_ais_last <= '0;
-      change_o      <= 1'b0;
+      sts_slot_ais   <= 1'b0;
+      pub_slot_ais   <= 1'b0;
+      slot_down_last <= '0;
+      change_o       <= 1'b0;
     end else begin
-      sts_slot_ais  <= slot_ais[slot_of(sts_addr_i)];
-      pub_slot_ais  <= slot_ais[slot_of(pub_addr_i)];
-      slot_ais_last <= slot_ais;
-      change_o      <= mon_change | (slot_ais != slot_ais_last);
+      sts_slot_ais   <= slot_down[slot_of(sts_addr_i)];
+      pub_slot_ais   <= slot_down[slot_of(pub_addr_i)];
+      slot_down_last <= slot_down;
+      change_o       <= mon_change | (slot_down != slot_down_last);
     end
   end
 
@@ -533,6 +564,9 @@ module cpd_lo_rx
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) !(exp_re && copy_rd));
   a_busy_on_commit :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) commit_i |-> commit_busy_o);
+  a_hit_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+    slot_hit_count[beat_q.pos.slot] <= HIT_W'(HIT_FRAMES));
   a_shadow_one_user :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) !(copy_wr && host_exp_en));
 `endif

@@ -231,10 +231,9 @@ module cpd_lo_track
   end
 
   always_comb begin
-    rd_o.ok     = pub_rdata.valid && (pub_rdata.gen == slot_gen[rd_slot]) && !slot_ais[rd_slot];
-    rd_o.old_sf = 1'b0;
-    rd_o.ptr    = pub_rdata.ptr;
-    rd_o.just   = pub_rdata.just;
+    rd_o.ok   = pub_rdata.valid && (pub_rdata.gen == slot_gen[rd_slot]) && !slot_ais[rd_slot];
+    rd_o.ptr  = pub_rdata.ptr;
+    rd_o.just = pub_rdata.just;
   end
 
 `ifndef SYNTHESIS

@@ -406,6 +406,7 @@ module cpd_tb_top
   logic au4_adjust_seen = 1'b0;
   logic [63:0] au4_adjust_cycle = '0;
   logic msp_pending = 1'b0;
+  logic [63:0] msp_switch_cycle = '0;
   logic [1:0] since_tx_release = '0;
   logic [1:0] since_rx_w_release = '0;
   logic [1:0] since_rx_e_release = '0;
@@ -427,10 +428,11 @@ module cpd_tb_top
     end
   end
 
-  // first payload byte of copy A after an MSP switch
+  // MSP switch cycle, and the first payload byte of copy A after it
   always @(posedge tx_clk) begin
     if (u_dut.msp_switch) msp_pending <= 1'b1;
     else if (u_dut.xc_a_beat.pl && u_dut.xc_a_beat.side.mf_valid) msp_pending <= 1'b0;
+    if (u_dut.msp_switch) msp_switch_cycle <= cycle;
   end
 
   // reset inputs and line state on the transmit clock

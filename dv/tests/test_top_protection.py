@@ -2,15 +2,10 @@ import pytest
 
 import top_sim
 
-def known(case, frames, reason):
-    return pytest.param(case, frames, marks=pytest.mark.xfail(reason=reason, strict=False))
-
-
 SMALL = [
     ("msp_mid_multiframe", 180),
     ("msp_mid_multiframe_h4_1", 180),
-    known("msp_mid_multiframe_h4_3", 180, "with the east H4 phase three frames off and east AU-4 pointer 600 the "
-          "slowest E1 resumes 8.11 frames after the forced switch to east, against 8 frames"),
+    ("msp_mid_multiframe_h4_3", 180),
     ("msp_mid_multiframe_in_phase", 180),
     ("msp_on_lof", 140),
     ("rei_across_msp", 130),

@@ -14,7 +14,8 @@ import regs  # noqa: E402
 from harness import unwrap16  # noqa: E402
 from model import BitShifter, E1Source, StmBuilder, StmParser, match_stream, tpos_triple  # noqa: E402
 from model.protection import (B2Monitor, b2_error_masks, b2_excessive_declared, lof_declared_span,  # noqa: E402
-                              handover_figures, los_declared, ms_ais_declared, ripple_instant, timer_span)
+                              handover_figures, los_declared, ms_ais_declared, msp_hit_faults, ripple_instant,
+                              timer_span)
 from model.sdh import SS_TU12, Geometry, pointer_word  # noqa: E402
 from top_cases import active_e1s, add_address, bring_up, e1_sources, tx_frame_start  # noqa: E402
 
@@ -30,7 +31,6 @@ GLOBAL_MSP_EAST = 1 << 0
 LO_TU_LOP = 1 << 6
 SNCP_ON_B = 1 << 8
 DATA_FRAME_BITS = (0, 256, 512, 768)
-MAX_SKEW_BITS = 512
 B2_EXC_THRESHOLD = 16
 AIS_FRAMES = 16
 HANDOVER_SETTLE = 200
@@ -72,6 +72,13 @@ async def msp_on_copy_a(apb, host, revertive=False, through=False, copy_b=regs.X
         if through:
             await host.set_xc("tx", slot, regs.XC_MSP, slot)
     await host.commit()
+
+
+def switch_instant(dut, seen):
+    """Cycle at which the MSP selector moved, as the harness recorded it, no later than the host saw it."""
+    at = int(dut.msp_switch_cycle.value)
+    assert 0 <= seen - at <= FC, f"MSP switch recorded at cycle {at}, seen by the host at {seen}"
+    return at
 
 
 async def wait_until(h, condition, limit, what):
@@ -208,15 +215,6 @@ def resumed_after(cycles, runs, instant):
     """Cycle of the first egress byte of the first run that starts after the instant, or None."""
     later = [r for r in runs if cycles[r[0]] > instant]
     return cycles[later[0][0]] if later else None
-
-
-def resume_delay(cycles, runs, instant, horizon=20):
-    """Frames from the instant to the first run that starts after it, 0 when the data ran on through it."""
-    back = resumed_after(cycles, runs, instant)
-    if back is not None and back - instant <= horizon * FC:
-        return (back - instant) / FC
-    assert any(cycles[r[1] - 1] > instant for r in runs), "no data after the instant"
-    return 0.0
 
 
 def clean_resume(cycles, runs, stray, instant, until):
@@ -356,8 +354,9 @@ async def msp_mid_multiframe_case(dut, east_phase, east_au4=519):
         async def moved():
             return bool((await apb.read(regs.GLOBAL_STS)) & GLOBAL_MSP_EAST) == east
 
-        switches.append(await wait_until(h, moved, 3 * FC, "MSP switch"))
+        switches.append(switch_instant(dut, await wait_until(h, moved, 3 * FC, "MSP switch")))
         await h.run_frames(36)
+    end = h.cycle()
     h.stop()
     dut._log.info(f"MSP switches at cycles {switches}, west multiframe phase 2 and 1, east H4 phase offset "
                   f"{east_phase}")
@@ -391,22 +390,27 @@ async def msp_mid_multiframe_case(dut, east_phase, east_au4=519):
         shown = [(int(cycles[r[0]]), r[2], r[3]) for r in runs]
         owner = stray_owner(data, stray, west, e)
         jumps = [(int(cycles[second[0]]), second[2] - first[2] - first[3]) for first, second in zip(runs, runs[1:])]
-        back = [(at, size) for at, size in jumps
-                if size < 0 and (size < -MAX_SKEW_BITS or not any(0 <= at - s <= 20 * FC for s in switches))]
+        back = [(at, size) for at, size in jumps if size < 0]
         skews += [size for at, size in jumps if any(0 <= at - s <= 20 * FC for s in switches)]
+        hits = [msp_hit_faults(cycles, data, runs, stray, instant, FC, N, until=until)
+                for instant, until in zip(switches, switches[1:] + [end])]
         if owner is not None:
             faults.append(f"E1 {e} carries bits of E1 {owner}")
         elif len(stray) > 2 * len(switches):
             faults.append(f"E1 {e}: {len(stray)} bytes found nowhere in its source")
         elif back:
             faults.append(f"E1 {e}: repeats source bits, runs (cycle, source bit, bits) {shown}")
+        elif any(hit for _, hit in hits):
+            first = next((instant, hit) for instant, (_, hit) in zip(switches, hits) if hit)
+            faults.append(f"E1 {e}: against the hit rule of the switch at cycle {first[0]}: {first[1]}, runs "
+                          f"(cycle, source bit, bits) {shown}")
         elif len(runs) - 1 > len(switches):
             faults.append(f"E1 {e}: {len(runs)} runs for {len(switches)} switches {shown}")
         elif runs[-1][3] < 30 * 256:
             faults.append(f"E1 {e}: last run holds {runs[-1][3]} bits {shown}")
         else:
-            for delays, instant in zip(resumes, switches):
-                delays.append((resume_delay(cycles, runs, instant), e))
+            for delays, (delay, _) in zip(resumes, hits):
+                delays.append((delay, e))
             dropped = [int(cycles[r[1] - 1]) for r in runs[:-1]
                        if not any(-FC <= cycles[r[1] - 1] - instant <= 8 * FC for instant in switches)]
             if dropped:
@@ -992,6 +996,7 @@ async def protection_targets(dut):
         return (await apb.read(regs.GLOBAL_STS)) & GLOBAL_MSP_EAST
 
     msp_moved = await wait_until(h, on_east, 4 * FC, "MSP switch")
+    switched = switch_instant(dut, msp_moved)
     await h.run_frames(24)
     end = h.cycle()
     h.stop()
@@ -1001,6 +1006,9 @@ async def protection_targets(dut):
     for e in active:
         cycles, data, _ = h.egress_bytes(e)
         runs, stray = data_segments(data, west[e])
+        _, hit = msp_hit_faults(cycles, data, runs, stray, switched, FC, N, origin=ais_seen, until=end)
+        if hit:
+            faults.append(f"E1 {e}: against the hit rule of the MSP switch: {hit}")
         windows = [("msp", ais_seen, end)]
         if e in probes:
             windows.append(("sncp", lop_seen, restored))
@@ -1100,6 +1108,7 @@ async def msp_resume_case(dut, defect):
         return (await apb.read(regs.GLOBAL_STS)) & GLOBAL_MSP_EAST
 
     moved = await wait_until(h, on_east, 4 * FC, "MSP switch")
+    switched = switch_instant(dut, moved)
     await h.run_frames(24)
     end = h.cycle()
     h.stop()
@@ -1122,10 +1131,11 @@ async def msp_resume_case(dut, defect):
         cycles, data, _ = h.egress_bytes(e)
         runs, stray = data_segments(data, west[e])
         delay, bad = clean_resume(cycles, runs, stray, instant, end)
-        if delay is None:
+        _, hit = msp_hit_faults(cycles, data, runs, stray, switched, FC, N, origin=instant, until=end)
+        if delay is None or hit:
             near = [(int(cycles[r[0]] - instant), r[2], r[3]) for r in runs if cycles[r[0]] > instant - 4 * FC]
-            faults.append(f"E1 {e}: not clean after the switch, runs (cycles after the declaration, source bit, "
-                          f"bits) {near}")
+            faults.append(f"E1 {e}: not clean after the switch {hit}, runs (cycles after the declaration, source "
+                          f"bit, bits) {near}")
         else:
             resumes.append((delay, bad, e))
     worst = max(resumes, default=(None, 0, None))

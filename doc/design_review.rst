@@ -33,7 +33,7 @@ First round
      - High
      - The pointer generators and the mapper label every payload byte with its VC-4 column and row, the
        lanes locate bytes by these labels, and the first H1/H2 after a slot's source changes carries NDF.
-     - Unit test ``test_lo_rx.py`` (relabelled source and ``renew`` taking effect on the next byte) and the top-level ``msp_switch`` and ``msp_mid_multiframe_in_phase`` cases (switches in the middle of a TU-12 multiframe with different AU-4 and TU-12 pointers on the two lines, every E1 checked bit-exact). The variants with the H4 phases one, two and three frames apart (``msp_mid_multiframe_h4_1``, ``msp_mid_multiframe``, ``msp_mid_multiframe_h4_3``) check every E1 bit-exact, and the last misses the 8-frame resume by 0.11 frames (known issue)
+     - Unit test ``test_lo_rx.py`` (relabelled source and ``renew`` taking effect on the next byte) and the top-level ``msp_switch`` and ``msp_mid_multiframe_in_phase`` cases (switches in the middle of a TU-12 multiframe with different AU-4 and TU-12 pointers on the two lines, every E1 checked bit-exact). The variants with the H4 phases one, two and three frames apart (``msp_mid_multiframe_h4_1``, ``msp_mid_multiframe``, ``msp_mid_multiframe_h4_3``) check every E1 bit-exact against the hit rule, each resuming within 5.52 frames
    * - R3
      - One TU-12 increment was credited as 8 UI to the leak accumulator, but the E1 moves by one TU-12 byte
        slot, which is 64/9 UI (66/9 UI when data bytes sit next to the V bytes). The loop sees a step of 0.7
@@ -176,14 +176,15 @@ rule) were reviewed in the same way, and the cases found while building and test
      - High
      - Each lane keeps a tracker of every TU-12 pointer of both lines, and when the old copy had failed the
        position takes the new line's pointer at once and reports TU-AIS until the next V5
-     - Top-level ``protection_targets`` and ``msp_resume_los``, ``msp_resume_lof``, ``msp_resume_ms_ais`` and ``msp_resume_b2_exc`` (4.41 to 5.45 frames)
+     - Top-level ``protection_targets`` and ``msp_resume_los``, ``msp_resume_lof``, ``msp_resume_ms_ais`` and ``msp_resume_b2_exc`` (5.52 to 6.51 frames)
    * - T2
      - The same fast pointer hand-over on a forced switch between two healthy lines. East runs 967 bits ahead
        of west, so a switch back to west repeats bits.
      - Medium
-     - The fast hand-over is used only when the old copy had failed. A forced switch still waits for V1 and
-       V2, which misses the 8-frame resume by 0.11 frames in one case (known issue)
-     - Top-level ``msp_mid_multiframe_in_phase`` (no repeated bit) and ``msp_mid_multiframe_h4_3`` (expected failure)
+     - Every MSP switch is a hit. The fast hand-over is used on every switch, and the lane reports TU-AIS on
+       the whole moved VC-4 for 5 frames, so the desynchronizer discards every byte written before the end of
+       the hit and a new copy that lags by less than 5 frames repeats nothing
+     - Top-level ``msp_mid_multiframe``, ``msp_mid_multiframe_h4_1``, ``msp_mid_multiframe_h4_3`` and ``msp_mid_multiframe_in_phase`` (hit rule, no repeated bit, 5.49 to 5.52 frames)
    * - T3
      - An SNCP hand-over re-entered the new copy's store at a byte boundary and compared the copies' fills
        between their beats. The leak was left with up to 4 UI and the egress phase walked by up to 6 UI.

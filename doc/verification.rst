@@ -175,11 +175,13 @@ E1s active on every slot. Known failures are marked ``xfail`` with their reason 
        ``msp_mid_multiframe_in_phase``
      - 1
      - Forced MSP switches in the middle of a TU-12 multiframe between lines with other AU-4 and TU-12
-       pointers, with the H4 phases 2, 1, 3 and 0 frames apart, every E1 bit-exact and the resume time of each
+       pointers, with the H4 phases 2, 1, 3 and 0 frames apart, in both directions. Every E1 is checked
+       bit-exact against the hit rule of the specification (old bits in order, then all-ones, then new bits
+       in order with none repeated), and the resume time of the slowest E1 is measured for each switch
    * - ``msp_resume_los``, ``msp_resume_lof``, ``msp_resume_ms_ais``, ``msp_resume_b2_exc``
      - 1
      - Selector move and E1 resume time from the declaration instant that the specification gives for each
-       defect
+       defect, and every E1 held to the hit rule of the switch
    * - ``sncp_holdoff``, ``sncp_wtr_interrupted``, ``msp_wtr_interrupted``
      - 1
      - A hold-off that expires and one cancelled by the defect clearing, and wait-to-restore restarted by a
@@ -703,10 +705,9 @@ Known issues
    * - Function arms that return are not measured
      - Verilator 5.052 places their counters after the ``return``. The 68 lines and 48 branches involved are
        excluded and their logic is judged at the call sites only.
-   * - Two top-level cases are expected failures
-     - ``msp_mid_multiframe_h4_3`` in ``test_top_protection.py`` and ``concat_split_map`` in
-       ``test_top_concat.py`` are marked ``xfail`` with their reasons. They still run to their end or first
-       failure, and their partial runs count in the figures.
+   * - One top-level case is an expected failure
+     - ``concat_split_map`` in ``test_top_concat.py`` is marked ``xfail`` with its reason. It still runs to
+       its end or first failure, and its partial run counts in the figures.
    * - Observers behind some cover points
      - The SNCP timer points take SF from TU-AIS, TU-LOP, UNEQ, PLM and TIM only, so SD, commands and a
        disabled drop are not followed. ``cp_tx_ms_rdi_auto`` also fires at the start of most cases, because a

@@ -366,6 +366,19 @@ average. The loop samples each fill at the E1's visits, between beats, and the T
 A justification bit that falls between the two copies' delays adds up to one bit more. That part, under a
 UI in the testbench, is not credited and is removed by the loop itself over the next hundred frames.
 
+MSP switch
+~~~~~~~~~~
+
+An MSP switch moves the copy that a lane position carries without changing the position, so the store holds
+bytes of the old line followed by bytes of the new one, and nothing in the beats tells where one ends. The
+low-order lane therefore reports TU-AIS on every position of the moved VC-4 for 5 frames from the switch
+(see :doc:`lorx`). The SNCP selector squelches every E1 that reads such a position, and step 2 counts every
+byte written up to the last squelched visit as sent. The AIS exit of step 3 then waits for 13 bytes written
+after the hit, so the E1 restarts on bits that the new line delivered at least 5 frames after the switch and
+never sends a byte written before it. The destuffer needs no notice of the switch: a new copy whose index
+sequence breaks restarts as after a defect, and one whose index sequence happens to continue only adds
+bytes that the squelch discards.
+
 Issue rule
 ~~~~~~~~~~
 

@@ -465,6 +465,7 @@ async def msp_on_lof(dut):
         if (await apb.read(regs.GLOBAL_STS)) & GLOBAL_MSP_EAST:
             moved = h.cycle()
         assert h.cycle() - start < 40 * FC, "MSP did not move within 40 frames of the noise"
+    switched = switch_instant(dut, moved)
     await h.run_frames(24)
     h.stop()
     status = await apb.read(regs.line_sts(0))
@@ -492,7 +493,10 @@ async def msp_on_lof(dut):
         shown = [(int(cycles[r[0]]), r[2], r[3]) for r in after]
         if late or repeats:
             garbage_after.append((len(late), len(repeats), (last_bad - moved) / FC))
-        if back is None:
+        _, hit = msp_hit_faults(cycles, data, runs, stray, switched, FC, N, origin=lof)
+        if hit:
+            faults.append(f"E1 {e}: against the hit rule of the switch: {hit}")
+        elif back is None:
             faults.append(f"E1 {e}: no data after the switch")
         elif len(after) != 1:
             faults.append(f"E1 {e}: runs after the switch (cycle, source bit, bits) {shown}")

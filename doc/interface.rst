@@ -260,7 +260,7 @@ wait-to-restore from the instant the selector moves. From then until the E1 resu
 Every MSP switch is a hit, whatever moved the selector (forced or manual command, SD, SF or the end of
 wait-to-restore). The VC-4s that it moves are the drop copy slots whose source is the MSP-selected line,
 and the rule below applies to every E1 whose selected SNCP copy is dropped from one of them. A change of a
-drop copy slot's source from one line VC-4 to another by a new slot map is a hit in the same way.
+drop copy slot's source to a line VC-4 by a new slot map is a hit in the same way.
 
 * The E1 sends bits of the old line, in order, in no byte issued later than 3 x 63 x N cycles after the
   selector moves.

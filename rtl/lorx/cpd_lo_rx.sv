@@ -104,7 +104,8 @@ module cpd_lo_rx
 
   // A change of source to a line VC-4 (an MSP switch or a new map) is a hit on the whole slot. Its
   // positions show TU-AIS from the first byte of the change until the fifth frame start after it, so the
-  // desynchronizer drops every byte written before the end and a new copy that lags is never replayed.
+  // desynchronizer drops every byte written before the end and repeats nothing of a new copy that lags
+  // the old one by less than 5 frames.
   logic [N-1:0][HIT_W-1:0] slot_hit_count;
   logic [N-1:0]            slot_hit;
   logic [N-1:0]            slot_down;

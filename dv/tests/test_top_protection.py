@@ -6,6 +6,7 @@ import top_sim
 def known(case, frames, reason):
     return pytest.param(case, frames, marks=pytest.mark.xfail(reason=reason, strict=False))
 
+
 SMALL = [
     ("msp_mid_multiframe", 180),
     ("msp_mid_multiframe_h4_1", 180),

@@ -2,11 +2,6 @@ import pytest
 
 import top_sim
 
-
-def known(case, frames, reason):
-    return pytest.param(case, frames, marks=pytest.mark.xfail(reason=reason, strict=False))
-
-
 SMALL = [
     ("msp_mid_multiframe", 180),
     ("msp_mid_multiframe_h4_1", 180),
@@ -32,17 +27,10 @@ SMALL = [
 ]
 
 MATRIX = [
-    known("msp_matrix_h4_0", 260, "after LOS on east and the switch to west, 3 E1s repeat up to 264 source bits "
-          "when they resume"),
-    known("msp_matrix_h4_1", 260, "the forced switch from east to west resumes 8.45 frames after the switch and "
-          "the switch on SD of east 9.49 frames after the declaration, against 8. The manual switch to east and "
-          "the switches on LOS of west and LOF of east repeat up to 200, 136 and 207 source bits in 1, 8 and 1 "
-          "E1s"),
-    known("msp_matrix_h4_2", 260, "the manual switch from west to east resumes 8.74 frames after the switch, "
-          "against 8. The forced switch to west and the switches on LOS of west, SD of east and LOF of east "
-          "repeat up to 41, 130, 40 and 521 source bits in 3, 8, 2 and 16 E1s"),
-    known("msp_matrix_h4_3", 260, "the switch on SD of west resumes 8.52 frames after the declaration, against "
-          "8. The switches on LOS and MS-AIS of east repeat up to 576 and 176 source bits in 16 and 10 E1s"),
+    ("msp_matrix_h4_0", 260),
+    ("msp_matrix_h4_1", 260),
+    ("msp_matrix_h4_2", 260),
+    ("msp_matrix_h4_3", 260),
 ]
 
 LARGE = [

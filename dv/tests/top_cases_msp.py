@@ -143,6 +143,12 @@ class Matrix:
             await h.cycles(POLL)
         return moved, seen
 
+    async def committed(self, limit=2 * FC):
+        start = self.h.cycle()
+        while (await self.apb.read(regs.COMMIT)) & 1:
+            assert self.h.cycle() - start < limit, "commit still pending"
+            await self.h.cycles(POLL)
+
     async def until_phase(self, line, phase):
         """Wait until the next frame that the line builds has the given multiframe phase."""
         while line.phase(line.builder.number) != phase:
@@ -169,6 +175,8 @@ class Matrix:
         await self.host.commit(wait=False)
         moved, _ = await self.watch(to_east, old, 0, 3 * FC)
         await self.h.run_frames(1)
+        # a configuration write is refused while the commit is still copying tables
+        await self.committed()
         await self.apb.write(regs.MSP, 1)
         await self.host.commit()
         self.switches.append({"kind": kind, "to_east": to_east, "begin": moved[0], "moved": moved,

@@ -184,6 +184,13 @@ stamps follow the desynchronizer's own NCO, and their phase obeys the jitter tar
 selected path of an E1 is in defect, and until its store has refilled after the defect clears, the E1
 carries all-ones bytes at the nominal rate.
 
+An upstream AU-4 NDF that moves J1 ends the VC-4 in progress early, and a TU-12 of that VC-4 loses the bytes
+that the container would still have carried, possibly including its V1 and V2. The E1 then skips the bits of
+the lost bytes once and carries all-ones from the skip until its store has refilled. At no time does it carry
+bits of a TU-12 read at an offset other than the one that the upstream pointer words give. Every TU-12
+increment and decrement that the G.783 interpreter accepts is followed, whichever frame it falls in after the
+NDF, and an adjustment whose V1 or V2 was lost is followed from the first pointer word after the loss.
+
 Received DCC
 ------------
 

@@ -196,6 +196,12 @@ Every payload byte leaves with ``side.mf`` set to the phase of the VC-4 frame it
 a frame takes effect on its J1 byte. ``side.mf_valid`` is set once two consecutive H4 values have been in
 sequence, and cleared during LOM, during AU-AIS and after reset.
 
+A J1 that arrives before the last byte of the previous VC-4 (row 8, column 260) follows an upstream NDF
+that cut that VC-4 short. The H4 of the lost container was never seen, so the phase of the new one is
+unknown. ``side.mf_valid`` is then cleared from that J1 on, and the H4 history is dropped, until two
+consecutive H4 values have again been in sequence. The low-order lanes take no TU-12 byte during that
+time.
+
 Squelch and status
 ~~~~~~~~~~~~~~~~~~
 

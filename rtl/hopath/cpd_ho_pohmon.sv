@@ -66,6 +66,7 @@ module cpd_ho_pohmon
   logic                       mf_cur_valid  [N];
   logic         [        1:0] mf_next       [N];
   logic                       mf_next_valid [N];
+  logic                       vc4_end       [N];
   logic         [        2:0] lom_bad       [N];
   logic         [        1:0] lom_good      [N];
   logic                       lom           [N];
@@ -102,6 +103,7 @@ module cpd_ho_pohmon
   logic                       h4_in_seq;
   logic                       h4_err;
   logic                       lom_next;
+  logic                       j1_early;
   cpd_tx_beat_t               s2;
   cpd_tx_beat_t               s2_next;
 
@@ -207,6 +209,10 @@ module cpd_ho_pohmon
   assign j1_period_mis = j1_mis[slot] || j1_mismatch;
   assign j1_end        = (s1_pos == in_mask);
 
+  // a J1 before the last byte of the previous VC-4 starts a container after a lost one, whose H4 was never
+  // seen, so the multiframe phase is unknown until H4 is back in sequence
+  assign j1_early      = s1.j1 && !vc4_end[slot];
+
   assign h4_rx         = s1.data[1:0];
   assign h4_in_seq     = h4_prev_valid[slot] && (h4_rx == h4_prev[slot] + 2'd1);
   assign h4_err        = h4_prev_valid[slot] && !h4_in_seq;
@@ -248,6 +254,7 @@ module cpd_ho_pohmon
         mf_cur_valid[s]  <= 1'b0;
         mf_next[s]       <= '0;
         mf_next_valid[s] <= 1'b0;
+        vc4_end[s]       <= 1'b0;
         lom_bad[s]       <= '0;
         lom_good[s]      <= '0;
         lom[s]           <= 1'b0;
@@ -291,6 +298,9 @@ module cpd_ho_pohmon
         lom_good[slot]      <= '0;
         lom[slot]           <= 1'b0;
       end else if (s1.pl) begin
+        vc4_end[slot] <= (s1.side.vc4_row == ROW_W'(ROWS - 1)) &&
+            (s1.side.vc4_col == vc4_col_t'(VC4_COLS - 1));
+
         // path parity
         if (s1.j1) begin
           bip_prev[slot]     <= bip_acc[slot];
@@ -298,8 +308,12 @@ module cpd_ho_pohmon
           bip_ok[slot]       <= bip_run[slot];
           bip_run[slot]      <= 1'b1;
           mf_cur[slot]       <= mf_next[slot];
-          mf_cur_valid[slot] <= mf_next_valid[slot];
+          mf_cur_valid[slot] <= mf_next_valid[slot] && !j1_early;
           mf_next[slot]      <= mf_next[slot] + 2'd1;
+          if (j1_early) begin
+            mf_next_valid[slot] <= 1'b0;
+            h4_prev_valid[slot] <= 1'b0;
+          end
         end else begin
           bip_acc[slot] <= bip_acc[slot] ^ s1.data;
         end
@@ -464,7 +478,7 @@ module cpd_ho_pohmon
     s2_next = s1;
     if (s1.pl) begin
       s2_next.side.mf_valid = !member && !s1.side.au_ais &&
-          (s1.j1 ? mf_next_valid[slot] : mf_cur_valid[slot]);
+          (s1.j1 ? mf_next_valid[slot] && !j1_early : mf_cur_valid[slot]);
       s2_next.side.mf = s1.j1 ? mf_next[slot] : mf_cur[slot];
     end
     if (s1.pl || s1.hptr) begin

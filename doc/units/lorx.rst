@@ -103,7 +103,10 @@ multiframe. A V2 with no V1 before it (after reset or a source change) is ignore
    * - Increment, decrement
      - NORM state, NDF within one bit of 0110, SS = 10, at least three pointers since the last NDF,
        increment or decrement, and three or more I bits (increment) or D bits (decrement) inverted against
-       the active pointer while the other set has fewer than three inverted
+       the active pointer while the other set has fewer than three inverted. A pointer taken without an
+       NDF (three equal new pointers, fast acquisition of a normal pointer, or a pointer held across a
+       loss of the multiframe phase) counts as three pointers old, because an upstream that sent it made
+       no adjustment in those multiframes.
    * - Normal pointer
      - NORM state, NDF within one bit of 0110, SS = 10 and p equal to the active pointer
    * - New pointer
@@ -188,6 +191,30 @@ a normal pointer that matches, an NDF or three equal pointers. An E1 behind such
 at the second V2 after the change at the latest, which is within six frames. While a position waits for
 that pointer it reports TU-AIS in its status, so the SNCP selector sees the silent gap as a signal fail and
 the desynchronizer refills the store before the E1 carries data again.
+
+Loss of the multiframe phase
+----------------------------
+
+An upstream AU-4 NDF that moves J1 cuts the VC-4 in progress short, and the H4 of the lost container is
+never seen. The POH monitor then clears ``side.mf_valid`` until H4 is back in sequence, and the lane takes
+no TU-12 byte of that slot in the meantime. The V1 or V2 of a TU-12 may have been among the lost or
+unlabelled bytes, so a justification can have gone by unseen.
+
+The lane keeps a second per-slot count, which steps on every TU-12 byte outside AIS that arrives with
+``mf_valid`` clear after one that had it set. A position in NORM whose first byte finds a new count keeps
+its pointer, stops issuing beats, reports TU-AIS and arms fast acquisition, as after a source change. The
+next V1/V2 pair decides:
+
+* an NDF, or a normal pointer with SS = 10 and p below 140, gives NORM at that pointer with the ``ndf``
+  mark;
+* an increment or decrement against the held pointer is applied as usual, and beats resume after V2 with
+  the ``ndf`` mark;
+* any other word leaves the position waiting for a matching pointer, an NDF or three equal pointers.
+
+A position in AIS or LOP is not affected. An adjustment is never made in two consecutive multiframes, so the
+held pointer is either still right or is replaced by the next normal pointer, and no byte leaves at a stale
+offset. The desynchronizer restarts at the gap in ``mfi`` in any case and refills its store before the E1
+carries data again.
 
 Line trackers
 -------------

@@ -197,11 +197,12 @@ class BeatLayout:
 class SlotPlan:
     """What one slot carries in one line frame."""
 
-    def __init__(self, source, au_ais=False, squelch=False, renew=False):
+    def __init__(self, source, au_ais=False, squelch=False, renew=False, mf_lost=False):
         self.source = source
         self.au_ais = au_ais
         self.squelch = squelch
         self.renew = renew
+        self.mf_lost = mf_lost
 
 
 class LineBuilder:
@@ -214,6 +215,8 @@ class LineBuilder:
         self.events = {}
         self.slot_flag = [False] * n
         self.slot_gen = [0] * n
+        self.slot_mf = [False] * n
+        self.slot_sync = [0] * n
 
     def frame(self, f, plans):
         n = self.n
@@ -251,11 +254,19 @@ class LineBuilder:
                     idx = fr * 36 + vrow * 4 + tucol
                     data, truth = src.tu[p].multiframe(mfn)[idx]
                     position = slot * TU12_PER_VC4 + p
-                    self.events.setdefault(position, []).append(
-                        (index, idx, data, truth, plan.renew, plan.squelch, self.slot_gen[slot]))
+                    # a TU-12 byte without a multiframe phase is not taken, and the first one after a labelled
+                    # byte counts a loss of the phase for the slot
+                    if not plan.squelch:
+                        if plan.mf_lost and self.slot_mf[slot]:
+                            self.slot_sync[slot] = (self.slot_sync[slot] + 1) % 4
+                        self.slot_mf[slot] = not plan.mf_lost
+                    if not plan.mf_lost:
+                        self.events.setdefault(position, []).append(
+                            (index, idx, data, truth, plan.renew, plan.squelch, self.slot_gen[slot],
+                             self.slot_sync[slot]))
                 self.beats.append(lay.pack(row=row, col=col, slot=slot, pl=1, j1=int(v == 0), data=data,
-                                           squelch=int(plan.squelch), renew=int(plan.renew), mf_valid=1,
-                                           mf=fr, vc4_col=vcol, vc4_row=vrow))
+                                           squelch=int(plan.squelch), renew=int(plan.renew),
+                                           mf_valid=int(not plan.mf_lost), mf=fr, vc4_col=vcol, vc4_row=vrow))
 
     def _slot_flag(self, slot, plan):
         flag = plan.au_ais or plan.squelch
@@ -288,18 +299,21 @@ class RefTu:
         self.mark_ndf = False
         self.mark_inc = False
         self.fast = False
+        self.lost = False
         self.hold = False
         self.renew_prev = False
         self.gen = 0
+        self.sync = 0
         self.j2_idx = 0
 
-    def _enter_norm(self, value):
+    def _enter_norm(self, value, ndf):
+        # only an NDF restarts the spacing of adjustments
         self.state = self.NORM
         self.ptr = value
         self.mark_ndf = True
         self.hold = False
         self.inv_count = self.ais_count = self.new_count = 0
-        self.age = 0
+        self.age = 0 if ndf else 3
         self.just = None
 
     def _pointer(self, v1, v2):
@@ -310,6 +324,7 @@ class RefTu:
         near = lambda a, b: bin(a ^ b).count("1") <= 1
         enabled, normal = near(ndf, NDF_ENABLE), near(ndf, NDF_NORMAL)
         fast, self.fast = self.fast, False
+        lost, self.lost = self.lost, False
         if v1 == 0xFF and v2 == 0xFF:
             self.inv_count = self.new_count = 0
             self.ais_count += 1
@@ -319,7 +334,7 @@ class RefTu:
                 self.hold = False
             return
         if ss_ok and in_range and (enabled or (fast and normal)):
-            self._enter_norm(value)
+            self._enter_norm(value, enabled)
             return
         diff = value ^ self.ptr
         i_inv = bin(diff & I_MASK).count("1") >= 3
@@ -328,6 +343,9 @@ class RefTu:
             self.just = "inc" if i_inv else "dec"
             self.inv_count = self.ais_count = self.new_count = 0
             self.age = 0
+            if lost:
+                self.hold = False
+                self.mark_ndf = True
             return
         if self.state == self.NORM and normal and ss_ok and in_range and value == self.ptr:
             self.hold = False
@@ -344,7 +362,7 @@ class RefTu:
         else:
             self.new_count = 0
         if self.new_count == 3:
-            self._enter_norm(self.new_ptr)
+            self._enter_norm(self.new_ptr, False)
             return
         if self.state != self.LOP:
             self.inv_count += 1
@@ -352,18 +370,31 @@ class RefTu:
                 self.state = self.LOP
                 self.inv_count = 0
 
-    def byte(self, idx, data, renew, slot_ais, gen):
-        """(mfi, data, inc, dec, ndf, j2 index, early marker) for a VC-12 byte that leaves the lane."""
+    def byte(self, idx, data, renew, slot_ais, gen, sync=0):
+        """(mfi, data, inc, dec, ndf, j2 index, early marker) for a VC-12 byte that leaves the lane.
+
+        sync counts the slot's losses of the multiframe phase, during which bytes went by unlabelled.
+        """
         if slot_ais or gen != self.gen:
             self.state = self.AIS
             self.inv_count = self.new_count = self.ais_count = 0
             self.v1 = None
             self.just = None
             self.mark_ndf = self.mark_inc = False
-            self.hold = False
+            self.lost = self.hold = False
             self.gen = gen
+        if sync != self.sync and self.state == self.NORM:
+            # a V1 or V2 may have gone by, so the pointer waits for the next pointer word
+            self.fast = self.lost = self.hold = True
+            self.v1 = None
+            self.just = None
+            self.mark_inc = False
+            self.new_count = 0
+            self.age = 3
+        self.sync = sync
         if renew and not self.renew_prev:
             self.fast = True
+            self.lost = False
             self.hold = True
             self.v1 = None
             self.just = None

@@ -35,9 +35,9 @@ READ_LAG = 5
 def scenario(n):
     """Frame numbers of the timeline, shared by the stream builder and the cocotb driver."""
     if n == 1:
-        return {"frames": 340, "squelch": (240, 244), "au_ais": (270, 274), "renew": 274,
+        return {"frames": 340, "squelch": (240, 244), "mf_lost": (260, 262), "au_ais": (270, 274), "renew": 274,
                 "relabel": 300, "reset": 320 * 2430 + 2430 // 2, "reads": [66, 120, 236, 242, 290, 312, 330]}
-    return {"frames": 20, "squelch": None, "au_ais": None, "renew": 13, "relabel": 13,
+    return {"frames": 20, "squelch": None, "mf_lost": None, "au_ais": None, "renew": 13, "relabel": 13,
             "reset": None, "reads": [6, 19]}
 
 
@@ -113,9 +113,16 @@ def build_stream(n, seed):
         a[27].events[10] = set_attr("rfi", 1)
         a[28].events.update({6: "inc", 10: "inc"})
         a[29].events.update({8: "ais", 9: "ais"})
+        # V1 and V2 of multiframe 65 go by without a multiframe phase: a decrement there, and an increment
+        # and a decrement as the first pointer words after the loss
+        a[32].events[65] = "dec"
+        a[30].events[66] = "inc"
+        a[33].events[66] = "dec"
         # from acquisition to the squelch, and after the relabelled source took over
         notes["truth"] = {p: [(0, 235 * FRAME)] for p in list(range(10)) + [11, 21, 22, 23, 28]}
         notes["truth"][10] = [(0, 11 * 4 * FRAME)]
+        for p in (30, 32, 33):
+            notes["truth"][p] = [(262 * FRAME, 270 * FRAME)]
         for p in range(63):
             notes["truth"].setdefault(p, []).append((300 * FRAME, 320 * FRAME))
     else:
@@ -131,6 +138,7 @@ def build_stream(n, seed):
         for s in range(n):
             squelch = sc["squelch"] is not None and sc["squelch"][0] <= f < sc["squelch"][1]
             au_ais = sc["au_ais"] is not None and sc["au_ais"][0] <= f < sc["au_ais"][1]
+            mf_lost = sc["mf_lost"] is not None and sc["mf_lost"][0] <= f < sc["mf_lost"][1]
             # at N = 16 even slots change source with renew and odd slots are relabelled
             renew = f == sc["renew"] and (n == 1 or s % 2 == 0)
             relabel = f == sc["relabel"] and (n == 1 or s % 2 == 1)
@@ -144,7 +152,7 @@ def build_stream(n, seed):
                 for tu, prev in zip(current[s].tu, old.tu):
                     tu.gen.count = prev.gen.count
                     tu.gen.trace = prev.gen.trace
-            plans.append(lv.SlotPlan(current[s], au_ais=au_ais, squelch=squelch, renew=renew))
+            plans.append(lv.SlotPlan(current[s], au_ais=au_ais, squelch=squelch, renew=renew, mf_lost=mf_lost))
         builder.frame(f, plans)
     notes["injected"][15] = 1 + 1 + 2 + 1
     return builder, notes
@@ -310,7 +318,7 @@ class LaneReference:
         snaps = {}
         todo = sorted(points)
         epoch = 0
-        for index, idx, data, truth, renew, squelch, gen in self.builder.events.get(position, []):
+        for index, idx, data, truth, renew, squelch, gen, sync in self.builder.events.get(position, []):
             while todo and index > todo[0]:
                 snaps[todo.pop(0)] = host_words(tu, mon)
             if epoch < len(self.resets) and index >= self.resets[epoch][0] - 8:
@@ -326,7 +334,7 @@ class LaneReference:
                 mon.tim_en = True
                 tu.gen = gen
                 expected = self.tim_expected(position, epoch)
-            out = tu.byte(idx, data, renew, squelch, gen)
+            out = tu.byte(idx, data, renew, squelch, gen, sync)
             if tu.state != tu.NORM or squelch:
                 mon.lost()
             if out is not None:

@@ -19,6 +19,7 @@ module cpd_lo_ptr
     input logic        in_renew_i,
     input logic        in_ais_i,
     input logic  [1:0] in_gen_i,
+    input logic  [1:0] in_sync_i,
 
     // the new source's pointer from its line tracker, answered with the state read
     input cpd_lo_take_t in_take_i,
@@ -88,10 +89,12 @@ module cpd_lo_ptr
     logic       mark_ndf;
     logic       mark_inc;
     logic       fast;
+    logic       lost;
     logic       hold;
     logic       settle;
     logic       renew_seen;
     logic [1:0] gen;
+    logic [1:0] sync;
     logic [3:0] j2_idx;
   } tu_entry_t;
 
@@ -156,6 +159,7 @@ module cpd_lo_ptr
   logic        proc_renew;
   logic        proc_ais;
   logic  [1:0] proc_gen;
+  logic  [1:0] proc_sync;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -166,6 +170,7 @@ module cpd_lo_ptr
       proc_renew <= 1'b0;
       proc_ais   <= 1'b0;
       proc_gen   <= '0;
+      proc_sync  <= '0;
     end else begin
       proc_valid <= in_valid_i & ~init_i;
       proc_pos   <= in_pos_i;
@@ -174,6 +179,7 @@ module cpd_lo_ptr
       proc_renew <= in_renew_i;
       proc_ais   <= in_ais_i;
       proc_gen   <= in_gen_i;
+      proc_sync  <= in_sync_i;
     end
   end
 
@@ -253,10 +259,25 @@ module cpd_lo_ptr
       nxt.just      = JUST_NONE;
       nxt.mark_ndf  = 1'b0;
       nxt.mark_inc  = 1'b0;
+      nxt.lost      = 1'b0;
       nxt.hold      = 1'b0;
       nxt.settle    = 1'b0;
       nxt.gen       = proc_gen;
     end
+
+    // the slot lost its multiframe phase since this position was last seen, so a V1 or V2 may have gone
+    // by unseen and the pointer is held back until the next pointer word confirms or replaces it
+    if (cur.sync != proc_sync && nxt.state == TU_NORM) begin
+      nxt.fast      = 1'b1;
+      nxt.lost      = 1'b1;
+      nxt.hold      = 1'b1;
+      nxt.v1_seen   = 1'b0;
+      nxt.just      = JUST_NONE;
+      nxt.mark_inc  = 1'b0;
+      nxt.new_count = '0;
+      nxt.age       = 2'(ADJ_SPACING);
+    end
+    nxt.sync = proc_sync;
 
     // first byte after a source change, the tracker's pointer is taken only where the old copy had failed,
     // because joining two healthy copies at once repeats bits when the new copy lags
@@ -265,6 +286,7 @@ module cpd_lo_ptr
       nxt.ptr       = in_take_i.ptr;
       nxt.just      = just_e'(in_take_i.just);
       nxt.fast      = 1'b0;
+      nxt.lost      = 1'b0;
       nxt.hold      = 1'b0;
       nxt.v1_seen   = 1'b0;
       nxt.mark_ndf  = 1'b1;
@@ -285,6 +307,7 @@ module cpd_lo_ptr
       end
     end else if (proc_renew && !nxt.renew_seen) begin
       nxt.fast     = 1'b1;
+      nxt.lost     = 1'b0;
       nxt.hold     = 1'b1;
       nxt.settle   = 1'b0;
       nxt.v1_seen  = 1'b0;
@@ -314,6 +337,8 @@ module cpd_lo_ptr
                 nxt.ais_count = nxt.ais_count + 1'b1;
               end
             end else if (ptr_valid && (ptr_ndf_enable || (nxt.fast && ptr_ndf_normal))) begin
+              // only an NDF restarts the spacing of adjustments, a normal pointer taken at once may be
+              // followed by one in the next multiframe
               nxt.state     = TU_NORM;
               nxt.ptr       = tu_ptr_t'(ptr_value);
               nxt.mark_ndf  = 1'b1;
@@ -321,7 +346,7 @@ module cpd_lo_ptr
               nxt.inv_count = '0;
               nxt.ais_count = '0;
               nxt.new_count = '0;
-              nxt.age       = '0;
+              nxt.age       = ptr_ndf_enable ? '0 : 2'(ADJ_SPACING);
             end else if (nxt.state == TU_NORM && ptr_ndf_normal && cur.v1[3:2] == 2'b10 &&
                          nxt.age == 2'(ADJ_SPACING) && ptr_i_inv != ptr_d_inv) begin
               nxt.just      = ptr_i_inv ? JUST_INC : JUST_DEC;
@@ -329,6 +354,10 @@ module cpd_lo_ptr
               nxt.ais_count = '0;
               nxt.new_count = '0;
               nxt.age       = '0;
+              if (nxt.lost) begin
+                nxt.hold     = 1'b0;
+                nxt.mark_ndf = 1'b1;
+              end
             end else if (nxt.state == TU_NORM && ptr_ndf_normal && ptr_valid &&
                          tu_ptr_t'(ptr_value) == nxt.ptr) begin
               nxt.hold      = 1'b0;
@@ -351,13 +380,14 @@ module cpd_lo_ptr
                 nxt.new_count = '0;
               end
               if (nxt.new_count == 2'(NEW_ACCEPT)) begin
+                // three normal pointers without an adjustment already meet the spacing rule
                 nxt.state     = TU_NORM;
                 nxt.ptr       = nxt.new_ptr;
                 nxt.mark_ndf  = 1'b1;
                 nxt.hold      = 1'b0;
                 nxt.inv_count = '0;
                 nxt.new_count = '0;
-                nxt.age       = '0;
+                nxt.age       = 2'(ADJ_SPACING);
               end else if (nxt.state != TU_LOP) begin
                 if (nxt.inv_count == 3'(INV_TO_LOP - 1)) begin
                   nxt.state     = TU_LOP;
@@ -368,6 +398,7 @@ module cpd_lo_ptr
               end
             end
             nxt.fast = 1'b0;
+            nxt.lost = 1'b0;
           end
         end
 

@@ -106,18 +106,36 @@ module cpd_lo_rx
   cpd_vc4_col_info_t       col_info;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                    dec_tu;
+  logic                    dec_tu_col;
   tpos_t                   dec_pos;
   tpos_t                   dec_src_pos;
   logic              [7:0] dec_idx;
 
   always_comb begin
     col_info = vc4_col_info(beat_q.side.vc4_col);
-    dec_tu   = beat_q.pl && col_info.tu && beat_q.side.mf_valid && (int'(beat_q.side.vc4_row) < int'(ROWS));
+    dec_tu_col = beat_q.pl && col_info.tu && (int'(beat_q.side.vc4_row) < int'(ROWS));
+    dec_tu = dec_tu_col && beat_q.side.mf_valid;
     dec_pos  = tpos_t'(int'(beat_q.pos.slot) * 63 + int'(col_info.k) * 21 + int'(col_info.l) * 3 +
                        int'(col_info.m));
     dec_src_pos = tpos_t'(int'(from_q.slot) * 63 + int'(col_info.k) * 21 + int'(col_info.l) * 3 +
                           int'(col_info.m));
     dec_idx = 8'(int'(beat_q.side.mf) * 36 + int'(beat_q.side.vc4_row) * 4 + int'(col_info.tucol));
+  end
+
+  // per-slot count of multiframe phase losses, so a position learns that bytes went by unlabelled
+  logic [N-1:0]      slot_mf;
+  logic [N-1:0][1:0] slot_sync;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_mf   <= '0;
+      slot_sync <= '0;
+    end else if (dec_tu_col && !beat_ais) begin
+      slot_mf[beat_q.pos.slot] <= beat_q.side.mf_valid;
+      if (!beat_q.side.mf_valid && slot_mf[beat_q.pos.slot]) begin
+        slot_sync[beat_q.pos.slot] <= slot_sync[beat_q.pos.slot] + 1'b1;
+      end
+    end
   end
 
   logic               tu_valid;
@@ -127,6 +145,7 @@ module cpd_lo_rx
   logic               tu_renew;
   logic               tu_ais;
   logic         [1:0] tu_gen;
+  logic         [1:0] tu_sync;
   logic               tu_fs;
   logic               proc_fs;
   tpos_t              tu_src_pos;
@@ -144,6 +163,7 @@ module cpd_lo_rx
       tu_renew <= 1'b0;
       tu_ais   <= 1'b0;
       tu_gen   <= '0;
+      tu_sync  <= '0;
       tu_fs    <= 1'b0;
       proc_fs  <= 1'b0;
       tu_src_pos <= '0;
@@ -159,6 +179,7 @@ module cpd_lo_rx
       tu_renew <= beat_q.side.renew;
       tu_ais   <= beat_ais;
       tu_gen   <= slot_gen[beat_q.pos.slot];
+      tu_sync  <= slot_sync[beat_q.pos.slot];
       tu_fs    <= beat_q.pos.fs;
       proc_fs  <= tu_fs;
       tu_src_pos <= dec_src_pos;
@@ -235,6 +256,7 @@ module cpd_lo_rx
       .in_renew_i    (tu_renew),
       .in_ais_i      (tu_ais),
       .in_gen_i      (tu_gen),
+      .in_sync_i     (tu_sync),
       .in_take_i     (take),
       .exp_re_o      (exp_re),
       .exp_addr_o    (exp_addr),

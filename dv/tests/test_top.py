@@ -14,6 +14,7 @@ SMALL = [
     ("reset_tx", 200),
     ("pointer_leak", 260),
     ("pointer_events", 200),
+    ("pointer_events_tu_close", 200),
     ("msp_switch", 200),
     ("add_table_swap", 120),
     ("jitter_settled", 420),

@@ -667,13 +667,13 @@ async def pointer_leak(dut):
 @cocotb.test()
 async def pointer_events(dut):
     """AU-4 increment right after an NDF, AU-4 and TU-12 adjustments in one frame, an H4 sequence error."""
-    await pointer_event_run(dut, scaled(12, 12))
+    await pointer_event_run(dut, 8)
 
 
 @cocotb.test()
 async def pointer_events_tu_close(dut):
-    """As pointer_events, with the TU-12 increments 8 to 11 frames after the AU-4 NDF."""
-    await pointer_event_run(dut, 8)
+    """As pointer_events, with the TU-12 increments in the first TU multiframe after the AU-4 NDF."""
+    await pointer_event_run(dut, 0)
 
 
 async def pointer_event_run(dut, tu_gap):
@@ -685,13 +685,18 @@ async def pointer_event_run(dut, tu_gap):
     before = {k: await host.counter(v) for k, v in names.items()}
     frame = builder_w.number + 1
     builder_w.au4s[0].pending += [("ndf", 600), ("inc", None)]
-    while builder_w.number < frame + tu_gap:
-        await h.run_frames(1)
-    while builder_w.number % 4:
+    tu_events = active[::3]
+    if tu_gap < 8:
+        while builder_w.number < frame + tu_gap:
+            await h.run_frames(1)
+        for e in tu_events:
+            builder_w.script_tu(e, "inc")
+    while builder_w.number < frame + 8 or builder_w.number % 4:
         await h.run_frames(1)
     builder_w.script_au(0, "dec")
-    for e in active[::3]:
-        builder_w.script_tu(e, "inc")
+    if tu_gap >= 8:
+        for e in tu_events:
+            builder_w.script_tu(e, "inc")
     await h.run_frames(scaled(12, 4))
     builder_w.vc4s[0].h4_error.add(builder_w.vc4s[0].number + 1)
     await h.run_frames(scaled(40, 26))
@@ -702,13 +707,17 @@ async def pointer_event_run(dut, tu_gap):
     assert delta == {"inc": 1, "dec": 1, "ndf": 1}, f"counted {delta}"
     jumps = []
     hits = []
+    longest = 0.0
     for e in active:
-        _, data, _ = h.egress_bytes(e)
+        cycles, data, _ = h.egress_bytes(e)
         found = check_segments(data, west[e], f"egress E1 {e}", 20 * 256, skips=1, hit_bytes=64)
         jumps.append(len(found) - 1)
         hits.append(check_segments.hit)
+        pieces = split_ais(data)
+        for (_, last), (first, _) in zip(pieces, pieces[1:]):
+            longest = max(longest, (cycles[first] - cycles[last]) / FC)
     dut._log.info(f"NDF with a pointer jump: {sum(1 for j in jumps if j)} of {len(active)} E1s jumped forward, "
-                  f"at most {max(hits)} errored bytes before the jump")
+                  f"at most {max(hits)} errored bytes before the jump, longest all-ones run {longest:.2f} frames")
     assert max(hits) == 0, f"{max(hits)} errored bytes before an NDF jump"
 
 

@@ -231,7 +231,8 @@ interpreter, so that a pointer it hands over is one the interpreter would also h
 * any other word, an AIS indication included, withdraws the held pointer.
 
 A slot in AU-AIS or squelch on the line withdraws all its entries through the same per-slot generation
-count that the lane uses. The state is read at the pointer byte and written back one cycle later, and a
+count that the lane uses. A loss of the multiframe phase (a TU-12 byte without ``side.mf_valid`` after one
+with it, outside AIS) steps that count too, because a V1 or V2 may have gone by unseen. The state is read at the pointer byte and written back one cycle later, and a
 second RAM holds a published copy (valid, pointer, pending justification and generation), which the lane
 reads with the address of the source position when it reads its own state. The tracker sees a byte at
 least four cycles before the lane reads the same byte's entry, and a position's bytes are at least 63 x
@@ -361,7 +362,7 @@ every count is zero, every accepted label is 010, and both expected J2 banks are
 Verification
 ------------
 
-``dv/unit/test_lo_rx.py`` drives the lane from a VC-4 builder written from G.707 (``dv/unit/lo_vc4.py``)
+``dv/unit/test_lo_rx.py`` drives the lane from a VC-4 builder written from G.707 (``dv/model/tu12.py``)
 through the harness ``dv/unit/cpd_lo_rx_tb.sv``, which plays the stream from a file and records every VC-12
 beat. The builder places VC-12 multiframes into TU-12s with scripted pointer events, fills the TUG-2,
 TUG-3 and VC-4 columns, and records every TU-12 byte it places. A reference receiver written from the rules
@@ -381,9 +382,10 @@ delivered exactly once and in order.
        decrement and wrap, an increment too soon after a decrement, NDF with one bit error, a new pointer
        without NDF, AIS, eight invalid pointers to LOP, two AIS pointers, BIP-2 errors of one and two bits,
        REI, RDI, RFI, K4 enhanced RDI, UNEQ, PLM, a foreign J2 trace against committed expected traces, a
-       held write after a commit that must not go live, excessive and degraded BIP-2, squelch, AU-AIS
-       followed by a source change with ``renew``, a relabelled source with equal pointers, and a reset
-       in mid-traffic with a host access in the first cycle after it
+       held write after a commit that must not go live, excessive and degraded BIP-2, squelch, two frames
+       without a multiframe phase that hide a decrement's V1 and V2, with an increment and a decrement as the
+       first pointer words after them, AU-AIS followed by a source change with ``renew``, a relabelled
+       source with equal pointers, and a reset in mid-traffic with a host access in the first cycle after it
    * - ``test_lo_rx_n16``
      - 20 frames at ``N = 16`` with different AU-4 offsets, TU multiframe phases and pointers per slot. At
        frame 13 the even slots change to a source with other pointers under ``renew`` while the odd slots

@@ -47,30 +47,18 @@ module cpd_lo_track
     return value;
   endfunction
 
-  // per-slot AIS and its generation count, as the lane keeps them
   logic [N-1:0]      slot_ais;
   logic [N-1:0][1:0] slot_gen;
   logic              beat_ais;
 
   assign beat_ais = beat_i.side.au_ais | beat_i.side.squelch;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_ais <= '0;
-      slot_gen <= '0;
-    end else if (!beat_i.soh && beat_i.hptr) begin
-      slot_ais[beat_i.pos.slot] <= beat_ais;
-      if (beat_ais && !slot_ais[beat_i.pos.slot]) begin
-        slot_gen[beat_i.pos.slot] <= slot_gen[beat_i.pos.slot] + 1'b1;
-      end
-    end
-  end
-
   // V1 and V2 of every TU-12
   /* verilator lint_off UNUSEDSIGNAL */
   // poh and stuff columns carry no TU-12 byte, so only tu is tested
   cpd_vc4_col_info_t       col_info;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                    dec_tu_col;
   logic                    dec_ptr_byte;
   logic              [7:0] dec_idx;
   tpos_t                   dec_pos;
@@ -80,8 +68,31 @@ module cpd_lo_track
     dec_idx = 8'(int'(beat_i.side.mf) * 36 + int'(beat_i.side.vc4_row) * 4 + int'(col_info.tucol));
     dec_pos = tpos_t'(int'(beat_i.pos.slot) * 63 + int'(col_info.k) * 21 + int'(col_info.l) * 3 +
                       int'(col_info.m));
-    dec_ptr_byte = beat_i.pl && col_info.tu && beat_i.side.mf_valid && !beat_ais &&
-        (int'(beat_i.side.vc4_row) < int'(ROWS)) && (dec_idx == IDX_V1 || dec_idx == IDX_V2);
+    dec_tu_col = beat_i.pl && col_info.tu && !beat_ais && (int'(beat_i.side.vc4_row) < int'(ROWS));
+    dec_ptr_byte = dec_tu_col && beat_i.side.mf_valid && (dec_idx == IDX_V1 || dec_idx == IDX_V2);
+  end
+
+  // per-slot AIS and its generation count, as the lane keeps them, and a loss of the multiframe phase also
+  // withdraws every entry of the slot, because a V1 or V2 may have gone by unseen
+  logic [N-1:0] slot_mf;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_ais <= '0;
+      slot_gen <= '0;
+      slot_mf  <= '0;
+    end else if (!beat_i.soh && beat_i.hptr) begin
+      slot_ais[beat_i.pos.slot] <= beat_ais;
+      if (beat_ais) slot_mf[beat_i.pos.slot] <= 1'b0;
+      if (beat_ais && !slot_ais[beat_i.pos.slot]) begin
+        slot_gen[beat_i.pos.slot] <= slot_gen[beat_i.pos.slot] + 1'b1;
+      end
+    end else if (dec_tu_col) begin
+      slot_mf[beat_i.pos.slot] <= beat_i.side.mf_valid;
+      if (!beat_i.side.mf_valid && slot_mf[beat_i.pos.slot]) begin
+        slot_gen[beat_i.pos.slot] <= slot_gen[beat_i.pos.slot] + 1'b1;
+      end
+    end
   end
 
   logic        s1_valid;

@@ -21,6 +21,8 @@ N = int(os.environ.get("CPD_N", "1"))
 GEO = Geometry(N)
 FC = GEO.frame_bytes
 UI = 16
+SNCP_LOCKOUT = 1
+SNCP_ON_B = 1 << 8
 
 
 def scaled(small, large):
@@ -678,6 +680,9 @@ async def pointer_events_tu_close(dut):
 
 async def pointer_event_run(dut, tu_gap):
     h, apb, host, active, west, builder_w, builder_e = await drop_setup(dut, 81, rx_w_ppm=5.0, rx_e_ppm=-5.0)
+    # every E1 stays on copy A, the west line that carries the pointer events, through any TU-AIS they cause
+    for e in active:
+        assert await host.table_write(regs.TBL_SNCP_CMD, e, SNCP_LOCKOUT), f"lockout of E1 {e} refused"
     counters = host.counters
     h.start_capture(keep_lines=False)
     await h.run_frames(scaled(60, 16))
@@ -701,10 +706,12 @@ async def pointer_event_run(dut, tu_gap):
     builder_w.vc4s[0].h4_error.add(builder_w.vc4s[0].number + 1)
     await h.run_frames(scaled(40, 26))
     after = {k: await host.counter(v) for k, v in names.items()}
+    on_b = [e for e in active if (await host.table_read(regs.TBL_SNCP_CMD, e)) & SNCP_ON_B]
     h.stop()
     delta = {k: after[k] - before[k] for k in names}
     dut._log.info(f"AU-4 pointer counters of west slot 0: {delta}")
     assert delta == {"inc": 1, "dec": 1, "ndf": 1}, f"counted {delta}"
+    assert not on_b, f"E1s {on_b} left copy A"
     jumps = []
     hits = []
     longest = 0.0

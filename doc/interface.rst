@@ -190,6 +190,8 @@ the lost bytes once and carries all-ones from the skip until its store has refil
 bits of a TU-12 read at an offset other than the one that the upstream pointer words give. Every TU-12
 increment and decrement that the G.783 interpreter accepts is followed, whichever frame it falls in after the
 NDF, and an adjustment whose V1 or V2 was lost is followed from the first pointer word after the loss.
+While the TU-12 cannot be located, its copy shows TU-AIS, which the SNCP selector treats as a signal fail
+like any other.
 
 Received DCC
 ------------

@@ -150,6 +150,10 @@ E1s active on every slot. Known failures are marked ``xfail`` with their reason 
      - 1, 16
      - AU-4 increment in the frame after an NDF, AU-4 and TU-12 adjustments in one frame, an H4 sequence
        error
+   * - ``pointer_events_tu_close``
+     - 1, 16
+     - As ``pointer_events``, with the TU-12 increments in the first multiframe after the NDF, where their V1
+       or V2 can be lost with the cut VC-4
    * - ``msp_switch``
      - 1, 16
      - Working line lost in the middle of a TU-12 multiframe, MSP moves within one frame and the E1s resume

@@ -214,7 +214,8 @@ next V1/V2 pair decides:
 A position in AIS or LOP is not affected. An adjustment is never made in two consecutive multiframes, so the
 held pointer is either still right or is replaced by the next normal pointer, and no byte leaves at a stale
 offset. The desynchronizer restarts at the gap in ``mfi`` in any case and refills its store before the E1
-carries data again.
+carries data again. Because the position reports TU-AIS while it waits, an SNCP selector without hold-off
+moves such an E1 to its other copy.
 
 Line trackers
 -------------

@@ -32,9 +32,7 @@ LARGE = [
     ("reset_rx_east", 60),
     # the model's parser needs about 16 frames after the reset to lock the AU-4 and TU-12 pointers
     ("reset_tx", 72),
-    pytest.param("pointer_events_tu_close", 75, marks=pytest.mark.xfail(
-        strict=False, reason="TU-12 increments 8 frames after an AU-4 NDF with a jump fall in the low-order "
-        "hold-off after the TU-AIS recovery, and E1 0 breaks once per frame for 11 frames")),
+    ("pointer_events_tu_close", 75),
 ]
 
 

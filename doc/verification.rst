@@ -155,6 +155,10 @@ E1s active on every slot. Known failures are marked ``xfail`` with their reason 
      - 1, 16
      - AU-4 increment in the frame after an NDF, AU-4 and TU-12 adjustments in one frame, an H4 sequence
        error
+   * - ``pointer_events_tu_close``
+     - 1, 16
+     - As ``pointer_events``, with the TU-12 increments in the first multiframe after the NDF, where their V1
+       or V2 can be lost with the cut VC-4
    * - ``pointer_events_tu_sweep``, ``pointer_events_tu_sweep_east``
      - 1
      - Four AU-4 NDFs with pointer jumps on the line that carries the E1s (west, then east through copy B), and

@@ -103,7 +103,10 @@ multiframe. A V2 with no V1 before it (after reset or a source change) is ignore
    * - Increment, decrement
      - NORM state, NDF within one bit of 0110, SS = 10, at least three pointers since the last NDF,
        increment or decrement, and three or more I bits (increment) or D bits (decrement) inverted against
-       the active pointer while the other set has fewer than three inverted
+       the active pointer while the other set has fewer than three inverted. A pointer taken without an
+       NDF (three equal new pointers, fast acquisition of a normal pointer, or a pointer held across a
+       loss of the multiframe phase) counts as three pointers old, because an upstream that sent it made
+       no adjustment in those multiframes.
    * - Normal pointer
      - NORM state, NDF within one bit of 0110, SS = 10 and p equal to the active pointer
    * - New pointer
@@ -193,6 +196,31 @@ at the second V2 after the change at the latest, which is within six frames. Whi
 that pointer it reports TU-AIS in its status, so the SNCP selector sees the silent gap as a signal fail and
 the desynchronizer refills the store before the E1 carries data again.
 
+Loss of the multiframe phase
+----------------------------
+
+An upstream AU-4 NDF that moves J1 cuts the VC-4 in progress short, and the H4 of the lost container is
+never seen. The POH monitor then clears ``side.mf_valid`` until H4 is back in sequence, and the lane takes
+no TU-12 byte of that slot in the meantime. The V1 or V2 of a TU-12 may have been among the lost or
+unlabelled bytes, so a justification can have gone by unseen.
+
+The lane keeps a second per-slot count, which steps on every TU-12 byte outside AIS that arrives with
+``mf_valid`` clear after one that had it set. A position in NORM whose first byte finds a new count keeps
+its pointer, stops issuing beats, reports TU-AIS and arms fast acquisition, as after a source change. The
+next V1/V2 pair decides:
+
+* an NDF, or a normal pointer with SS = 10 and p below 140, gives NORM at that pointer with the ``ndf``
+  mark;
+* an increment or decrement against the held pointer is applied as usual, and beats resume after V2 with
+  the ``ndf`` mark;
+* any other word leaves the position waiting for a matching pointer, an NDF or three equal pointers.
+
+A position in AIS or LOP is not affected. An adjustment is never made in two consecutive multiframes, so the
+held pointer is either still right or is replaced by the next normal pointer, and no byte leaves at a stale
+offset. The desynchronizer restarts at the gap in ``mfi`` in any case and refills its store before the E1
+carries data again. Because the position reports TU-AIS while it waits, an SNCP selector without hold-off
+moves such an E1 to its other copy.
+
 Line trackers
 -------------
 
@@ -208,7 +236,8 @@ interpreter, so that a pointer it hands over is one the interpreter would also h
 * any other word, an AIS indication included, withdraws the held pointer.
 
 A slot in AU-AIS or squelch on the line withdraws all its entries through the same per-slot generation
-count that the lane uses. The state is read at the pointer byte and written back one cycle later, and a
+count that the lane uses. A loss of the multiframe phase (a TU-12 byte without ``side.mf_valid`` after one
+with it, outside AIS) steps that count too, because a V1 or V2 may have gone by unseen. The state is read at the pointer byte and written back one cycle later, and a
 second RAM holds a published copy (valid, pointer, pending justification and generation), which the lane
 reads with the address of the source position when it reads its own state. The tracker sees a byte at
 least four cycles before the lane reads the same byte's entry, and a position's bytes are at least 63 x
@@ -338,7 +367,7 @@ every count is zero, every accepted label is 010, and both expected J2 banks are
 Verification
 ------------
 
-``dv/unit/test_lo_rx.py`` drives the lane from a VC-4 builder written from G.707 (``dv/unit/lo_vc4.py``)
+``dv/unit/test_lo_rx.py`` drives the lane from a VC-4 builder written from G.707 (``dv/model/tu12.py``)
 through the harness ``dv/unit/cpd_lo_rx_tb.sv``, which plays the stream from a file and records every VC-12
 beat. The builder places VC-12 multiframes into TU-12s with scripted pointer events, fills the TUG-2,
 TUG-3 and VC-4 columns, and records every TU-12 byte it places. A reference receiver written from the rules
@@ -358,9 +387,10 @@ delivered exactly once and in order.
        decrement and wrap, an increment too soon after a decrement, NDF with one bit error, a new pointer
        without NDF, AIS, eight invalid pointers to LOP, two AIS pointers, BIP-2 errors of one and two bits,
        REI, RDI, RFI, K4 enhanced RDI, UNEQ, PLM, a foreign J2 trace against committed expected traces, a
-       held write after a commit that must not go live, excessive and degraded BIP-2, squelch, AU-AIS
-       followed by a source change with ``renew``, a relabelled source with equal pointers, and a reset
-       in mid-traffic with a host access in the first cycle after it
+       held write after a commit that must not go live, excessive and degraded BIP-2, squelch, two frames
+       without a multiframe phase that hide a decrement's V1 and V2, with an increment and a decrement as the
+       first pointer words after them, AU-AIS followed by a source change with ``renew``, a relabelled
+       source with equal pointers, and a reset in mid-traffic with a host access in the first cycle after it
    * - ``test_lo_rx_n16``
      - 20 frames at ``N = 16`` with different AU-4 offsets, TU multiframe phases and pointers per slot. At
        frame 13 the even slots change to a source with other pointers under ``renew`` while the odd slots

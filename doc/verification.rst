@@ -164,7 +164,7 @@ E1s active on every slot. Known failures are marked ``xfail`` with their reason 
      - Four AU-4 NDFs with pointer jumps on the line that carries the E1s (west, then east through copy B), and
        TU-12 increments and decrements on 34 E1s, one E1 for each kind and each gap of 0 to 16 frames after an
        NDF. Every E1 is all-ones or its source bits in order, with at most one skip of at most two C-12
-       multiframes per NDF. Expected failures.
+       multiframes per NDF
    * - ``msp_switch``
      - 1, 16
      - Working line lost in the middle of a TU-12 multiframe, MSP moves within one frame and the E1s resume

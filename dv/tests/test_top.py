@@ -19,13 +19,8 @@ SMALL = [
     ("add_table_swap", 120),
     ("jitter_settled", 420),
     ("sncp_switch", 200),
-    pytest.param("pointer_events_tu_sweep", 200, marks=pytest.mark.xfail(
-        strict=False, reason="after upstream AU-4 NDFs (frame 60 from 522 to 100, then 80, 100 and 120) E1s leave "
-        "all-ones with one wrong byte in every 32 egress bytes for 5 to 17 frames: 20 E1s after the first NDF "
-        "with or without a TU-12 adjustment, every E1 whose increment or decrement is 0 or 1 frame after an NDF, "
-        "and E1 32 (TU-12 pointer 136) after the last")),
-    pytest.param("pointer_events_tu_sweep_east", 200, marks=pytest.mark.xfail(
-        strict=False, reason="the faults of pointer_events_tu_sweep, with the E1s on copy B")),
+    ("pointer_events_tu_sweep", 200),
+    ("pointer_events_tu_sweep_east", 200),
 ]
 
 LARGE = [

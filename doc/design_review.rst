@@ -334,3 +334,25 @@ brought to its first release.
      - Low
      - None. A plesiochronous lag is at most three words
      - ``hopp_store`` proof and its ``OVER`` fault
+   * - C9
+     - An upstream AU-4 NDF with a pointer jump cut a VC-4 short. The POH monitor labelled the next
+       containers one multiframe phase behind, so the lanes read V2 and V3 as V1 and V2, missed a TU-12
+       increment in the first multiframe and sent bytes at the old offset. A pointer taken by three equal
+       pointers also refused an adjustment in the next three multiframes.
+     - High
+     - A J1 before the end of the previous VC-4 clears the multiframe phase until H4 is back in sequence. A
+       position that lost the phase holds its pointer and reports TU-AIS until the next pointer word decides,
+       and only an NDF restarts the adjustment spacing
+     - Unit test ``test_lo_rx.py``, top-level ``pointer_events`` and ``pointer_events_tu_close`` (both builds),
+       ``pointer_events_tu_sweep`` and ``pointer_events_tu_sweep_east``
+   * - C10
+     - A receive reset alone cleared the accepted K1 and K2, so ``RX_K`` dropped to zero with no K1/K2 event.
+     - Medium
+     - The event is raised by every report that changes ``RX_K``, the first one after a reset included
+     - Unit test ``test_host.py`` (``receive_status``), top-level ``k_after_rx_reset``
+   * - C11
+     - Laid out alone, ``cpd_cfg_cdc`` has no ``tx_clk`` port, so its snapshot input was timed as an
+       ``rx_clk`` input. Its 1,693 hold violations ran past the buffer limit of clock tree synthesis.
+     - Low (constraints)
+     - The snapshot crossing's one-period bound and hold exception are applied from the snapshot port
+     - ``make pnr PNR_UNIT=cpd_cfg_cdc``

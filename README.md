@@ -42,14 +42,14 @@ specification is under Known issues.
 | rx framer | Hunt at all 8 bit offsets over min(3N, 8) A1 and A2 bytes, four candidates per bit offset with B1 arbitration, OOF, LOF and LOS with programmable persistence, descrambler |
 | receive SOH | B1, B2, B2 excessive and degraded with no B2 counting during LOS, LOF or accepted MS-AIS, J0 with CRC-7 and TIM, K1/K2 and S1 filters, MS-AIS, MS-RDI, M1, E1, F1 and E2 capture, DCCR and DCCM FIFOs, per-frame report to the transmit domain |
 | HO pointer processor | AU-4 interpreter (NORM, AIS, LOP, NDF, increment, decrement, concatenation) with one run of 8 frames without the active pointer to LOP, bytes ahead of a new J1 discarded in the store, dual-clock elastic store with Gray pointers per slot, pointer regeneration from fill, counted slips, AU-4-4c and AU-4-16c groups through the block |
-| HO POH | B3 (over the whole VC-4-Xc for a group), J1 (16 or 64 bytes) with TIM and the accepted trace readable by the host, C2 with PLM and UNEQ, G1 REI and RDI, H4 with LOM, squelch on PLM and LOM, POH generation for the add VC-4s with G1 from the dropped copy |
-| VC-4 cross-connect | 2N-byte ping-pong time-slot interchange, any slot map, NDF and renew on a source change, AU-AIS on output slots that take part of a concatenated group not carried whole (but for one frame, see Known issues), 1+1 MSP selector with commands and a wait-to-restore of up to 2^24 frames |
-| low-order receive | Position from VC-4 labels, 63 x N TU-12 pointer interpreters per lane in RAM, per-line pointer trackers that hand the new line's pointer over at an MSP switch after a failure, V5 BIP-2, REI, RFI, RDI, signal label, J2 with CRC-7 and TIM on passing messages only, K4 |
+| HO POH | B3 (over the whole VC-4-Xc for a group), J1 (16 or 64 bytes) with TIM and the accepted trace readable by the host, C2 with PLM and UNEQ, G1 REI and RDI, H4 with LOM and a multiframe phase cleared after a VC-4 cut short by an NDF, squelch on PLM and LOM, POH generation for the add VC-4s with G1 from the dropped copy |
+| VC-4 cross-connect | 2N-byte ping-pong time-slot interchange, any slot map, NDF and renew on a source change, AU-AIS on output slots that take part of a concatenated group not carried whole, from the group's first byte, 1+1 MSP selector with commands and a wait-to-restore of up to 2^24 frames |
+| low-order receive | Position from VC-4 labels, 63 x N TU-12 pointer interpreters per lane in RAM, per-line pointer trackers whose pointer is taken at every MSP switch, with a 5-frame hit on the moved VC-4s, positions that lose the multiframe phase after an upstream NDF held until the next pointer word, V5 BIP-2, REI, RFI, RDI, signal label, J2 with CRC-7 and TIM on passing messages only, K4 |
 | VC-12 cross-connect and SNCP | Two-bank per-E1 and add inverse tables with duplicate refusal, per-E1 selector with a hold-off of up to 2^20 frames, a wait-to-restore of up to 2^24 frames and commands |
 | desynchronizer | C-12 destuffing into per-position drop stores, per-E1 NCO with PI loop and pointer leak, egress stamps, all-ones while squelched and until refilled, SNCP hand-over at the nearest bit with the two copies' fills compared at one instant |
 | mapper | Ingress visits with sequence check, per-E1 stores of two whole words and the unfinished one, C-12 justification from stamped fill, V5, J2, fixed TU-12 pointer with NDF, TUG multiplexing, ingress loss and unequipped positions |
 | transmit SOH | Timing generator and tributary time base, A1/A2, J0, B1, B2, K1 and all of K2 from the host with MS-RDI and MS-AIS overrides, S1, M1, DCC insertion, forced MS-AIS, scrambler, zero B1 and B2 in the first two frames after reset |
-| performance and host | APB4 with wait states and PSLVERR, shadow and active configuration with frame-aligned commit, receive-domain snapshots, indirect table access, accepted K1, K2, S1, J0, J1 and J2 and the received orderwire readable as consistent sets, one-second counters, alarm tree and `irq`, transmit DCC FIFOs |
+| performance and host | APB4 with wait states and PSLVERR, shadow and active configuration with frame-aligned commit, receive-domain snapshots, indirect table access, accepted K1, K2, S1, J0, J1 and J2 and the received orderwire readable as consistent sets with a K1/K2 event on every change of `RX_K`, one-second counters, alarm tree and `irq`, transmit DCC FIFOs |
 
 ## Repository
 
@@ -101,8 +101,8 @@ stated, on fixed seeds from random initial state with assertions on.
 | Target | Requirement | Measured | Test |
 |---|---|---|---|
 | Framing | Clean frame within 4 frames at any of the 8 bit offsets | 1.96 to 2.09 frames, STM-1, with a false A1/A2 word one bit off the true grid every frame. STM-16: 2.00 to 2.11 frames. 1.18 to 1.98 frames at STM-1 and STM-16 in the framer's own bench | `framing` (both builds), `test_rx_framer.py` |
-| MSP switch on a defect | Move within 1 frame of the defect, E1s error-free within 8 frames | From the declaration: LOS moved 0.99 frames, E1s clean 5.45 frames. LOF moved 0.01, clean 4.42. MS-AIS moved 0.55, clean 4.99 (4.95 after an SNCP episode). B2 excessive moved 0.01, clean 4.41. STM-16: moved 0.94 frames after LOS, E1s resumed 1.74 frames after the loss | `msp_resume_los`, `msp_resume_lof`, `msp_resume_ms_ais`, `msp_resume_b2_exc`, `protection_targets`, `msp_switch` (large) |
-| MSP switch by command | E1s error-free within 8 frames | Forced switch in the middle of a TU-12 multiframe with the lines' H4 phases 0, 1 and 2 frames apart: 7.99, 7.00 and 5.99 frames, switch back 5.07 frames. 3 frames apart with east AU-4 pointer 600: 8.11 frames (known issue) | `msp_mid_multiframe_in_phase`, `msp_mid_multiframe_h4_1`, `msp_mid_multiframe`, `msp_mid_multiframe_h4_3` |
+| MSP switch on a defect | Move within 1 frame of the defect, E1s error-free within 8 frames | From the declaration: LOS moved 0.99 frames, E1s clean 6.51 frames. LOF moved 0.01, clean 5.52. MS-AIS moved 0.56, clean 6.08. B2 excessive moved 0.01, clean 5.53. SD, LOS, LOF and MS-AIS switches in mid-multiframe with the lines' H4 phases 0 to 3 frames apart, both directions: at most 6.51 frames, all-ones until the E1s resume and no bit repeated. STM-16: moved 0.94 frames after LOS, E1s resumed 1.74 frames after the loss | `msp_resume_los`, `msp_resume_lof`, `msp_resume_ms_ais`, `msp_resume_b2_exc`, `protection_targets`, `msp_matrix_h4_0` to `msp_matrix_h4_3`, `msp_switch` (large) |
+| MSP switch by command | E1s error-free within 8 frames | Forced and manual switches in the middle of a TU-12 multiframe with the lines' H4 phases 0, 1, 2 and 3 frames apart and different AU-4 pointers, both directions: the slowest E1 resumes 5.47 to 5.55 frames after the switch, all-ones until then and no bit repeated | `msp_mid_multiframe_in_phase`, `msp_mid_multiframe_h4_1`, `msp_mid_multiframe`, `msp_mid_multiframe_h4_3`, `msp_matrix_h4_0` to `msp_matrix_h4_3` |
 | SNCP switch | Move within 1 frame of the defect, E1s error-free within 8 frames | Moved 0.02 frames after TU-LOP was declared, E1s clean 0.05 frames after the declaration. STM-16: moved 0.02 frames after TU-AIS | `protection_targets`, `sncp_switch` (both builds) |
 | SNCP hand-over | Steps of at most 1/8 UI, at most 8 UI in all, 0.25 UI peak-to-peak over 32 frames from 64 frames after the switch | Largest step 0.125 UI, largest movement 0.688 UI, worst settled 0.233 UI over 24 hand-overs (both directions, copies at the peak and trough of their fill ripple, with and without data next to the V bytes, -50, 0 and +50 ppm). 0.063, 0.873 and 0.248 UI in the desynchronizer's bench | `sncp_handover_phase`, `test_desync.py` |
 | Hold-off and wait-to-restore | Hold-off up to 10 s, wait-to-restore up to 12 minutes | SNCP hold-off of 16 frames moved 16.01 frames after TU-AIS, an 8-frame TU-AIS left it in place. SNCP and MSP wait-to-restore interrupted by a new request restarted and ended 23.96 and 10.02 frames after the last clear (24 and 10 set). Unit benches: hold-off 80,000 frames ended after 80,046, SNCP wait-to-restore 5,760,000 after 5,760,037, MSP wait-to-restore exact at 1 to 16,777,215 frames, each across its counter wrap | `sncp_holdoff`, `sncp_wtr_interrupted`, `msp_wtr_interrupted`, `test_vc12_xc.py`, `test_msp_wtr.py` |
@@ -111,8 +111,10 @@ stated, on fixed seeds from random initial state with assertions on.
 | BIP and REI counts | Every B1, B2, B3 and V5 count and M1, G1 and V5 REI match the model frame for frame | B1, B2, B3, M1 and G1 REI equal the model for bursts of 1 to 6 errors. V5 BIP-2 equal at 63 of 63 positions. G1 and V5 REI equal across an MSP and an SNCP switch. From the accepted MS-AIS on no B2 count and no B2 defect, B1 counted, and the B2 errors of the frames before acceptance counted and sent in M1, as the model gives. B3 over a VC-4-4c and a VC-4-16c equal the model | `error_counts`, `rei_across_msp`, `rei_across_sncp`, `b2_during_ms_ais`, `concat_4c`, `concat_16c` |
 | Bit integrity | Every E1 bit leaves exactly once and in order while the path is free of defects | 63 E1s at -50 to +50 ppm on the add path, the drop path and the loop (20,576 bits or more per E1). STM-16: 48 E1s with every slot map reversed. C-4-4c and C-4-16c payloads byte-exact through the block in both directions across increments and decrements | `add_path`, `drop_path`, `loop`, `reversed_through`, `concat_4c`, `concat_16c` |
 | Mapper store | At least 16 bits from empty and from full at +/-50 ppm, no slip at +/-100 ppm | 40 to 41 bits from empty and 41 to 44 bits from full at -100, -50, 0, +50 and +100 ppm with every byte offered at the latest visit the bus allows, no slip | `test_mapper.py::test_mapper_margin` |
-| Pointer interpretation | AU-LOP on a line that turns to noise, no byte of an unsent container delivered after an NDF | AU-LOP at the 8th noise frame in each of three bursts, equal to the model frame for frame. After an NDF with a pointer jump no byte of the container whose start was never sent reaches an E1, and each E1 jumps forward once | `test_hopp.py` (`noise_pointer_lop`, `ndf_jump_no_foreign_byte`), `pointer_events` |
-| Section status | Readable accepted K1, K2, S1, J0, J1, J2 and orderwire, never a mix of two values | A request, bridge and release K1/K2 sequence read after each interrupt, J0 and J1 traces read back byte-exact, E1, F1 and E2 against the model, every transmit K2 override and its release on both ports, J2 with a bad CRC-7 never accepted | `section_status`, `tx_k_overrides`, `j2_crc` |
+| Concatenated groups | No byte of a group on a slot whose map breaks it | No frame without AU-AIS on the 7 slots blocked by a split map, nor on the 8 blocked slots of groups formed from AU-AIS and from LOP over 29 frames. Single AU-4s left AU-AIS last in transmit frame 11 with the groups queued at frame 10, never with the concatenation indication | `concat_split_map`, `concat_split_forming` (large) |
+| One-second counters | Counters flip every 8,000 frames | The snapshot, current and total banks of B1, B2 and M1 equal the sums from the line's error plan across the 8,000-frame boundary, on a looped line with errors and M1 values laid by the harness, and the east counters read zero | `second_counters` |
+| Pointer interpretation | AU-LOP on a line that turns to noise, no byte of an unsent container delivered after an NDF, every accepted TU-12 adjustment followed | AU-LOP at the 8th noise frame in each of three bursts, equal to the model frame for frame. After an NDF with a pointer jump no byte of the container whose start was never sent reaches an E1, and each E1 jumps forward once. TU-12 increments and decrements 0 to 16 frames after an AU-4 NDF (every gap, both kinds, on either line) are followed with every E1 bit-exact or all-ones, the longest all-ones run 10.3 frames after an NDF. Increments in the first multiframe after the NDF and 8 to 11 frames after it pass in both builds | `test_hopp.py` (`noise_pointer_lop`, `ndf_jump_no_foreign_byte`), `pointer_events`, `pointer_events_tu_close` (both builds), `pointer_events_tu_sweep`, `pointer_events_tu_sweep_east` |
+| Section status | Readable accepted K1, K2, S1, J0, J1, J2 and orderwire, never a mix of two values | A request, bridge and release K1/K2 sequence read after each interrupt, J0 and J1 traces read back byte-exact, E1, F1 and E2 against the model, every transmit K2 override and its release on both ports, J2 with a bad CRC-7 never accepted. A west receive reset alone in traffic raised the K1/K2 event and `irq` 3 frames after the reset with `RX_K` reading zero, and the re-accepted value 2 frames later | `section_status`, `tx_k_overrides`, `j2_crc`, `k_after_rx_reset` |
 
 The loop case also reports 0.547 UI peak-to-peak against the ingress arrival times over frames 60 to 100, when
 the loop has not yet settled. That figure is printed and not held to the target.
@@ -202,11 +204,11 @@ built, or a weakness found by a test, a review or reasoning.
 
 | Area | Issue |
 |---|---|
-| MSP | Forced, manual and SD switches still wait for the new line's V1 and V2 before a lane position follows the new TU-12 pointer, because a fast hand-over between two healthy copies repeats bits when the new copy lags. With the H4 phases three frames apart and east AU-4 pointer 600 the slowest E1 resumes 8.11 frames after the forced switch, against 8 (`msp_mid_multiframe_h4_3`, expected failure). The specification does not yet say whether a command switch may repeat bits. After a switch on B2 excessive, which has no AIS before it, the desynchronizer can join the two copies without a gap. |
-| Concatenation | A slot map that breaks an AU-4-4c or AU-4-16c lets the frame in which the group leaves AU-AIS through unmasked, because the concatenation indication is known only from that frame's H1 and H2 (`concat_split_map`, expected failure, 1 of 7 frames per blocked slot). An upstream NDF on a through AU-4 or AU-4-Xc costs a receiver of the transmit line the container that starts at the new J1, and the interrupted container ends in fixed stuff, because the transmit NDF follows a frame later and a 64-byte store cannot bring it forward. B3 errors are counted across it. The drop path gets only bytes the upstream sent. A group takes about 15 frames to show in the status after it forms. |
-| HO pointer | A line that turns to noise reaches AU-LOP at its 8th noise frame, because every frame that is neither the active normal pointer nor AIS extends one run. This is stricter than G.783's separate counts for mixed sequences (4 invalid pointers, an NDF and 3 invalid pointers give LOP here). Until then the E1s carry noise, up to 219 bytes each, the last of them 9.02 frames after the noise began (`msp_on_lof`). After an upstream NDF with a pointer jump the E1s of that VC-4 go through TU-AIS and a store refill for about 8.5 frames, and a TU-12 increment in the following 3 multiframes is not followed, so with the increments 8 frames after the NDF E1 0 broke once per frame for 11 frames (`pointer_events_tu_close`, large build, expected failure). A third equal new pointer that moves the offset also discards the realigned container's bytes ahead of its J1. AU-LOP and AU-AIS are not told apart downstream of the pointer processor. The reference model's line parser still uses the older interpreter, without the run rule. |
+| MSP | Every MSP switch is a hit of about 5.5 frames on the E1s of the moved VC-4s, even between two healthy lines. No bit is repeated only while the new line's copy lags by less than 5 frames (1,280 UI), and a larger lag repeats its excess once. The hit shows as TU-AIS and V5 RDI, so an SNCP selector with a hold-off under 5 frames can move to its other copy. The lanes' own bench drives one line only, so the hit is covered by the top-level cases alone. |
+| Concatenation | A group forming from single AU-4s is in AU-AIS for about 13 frames, and the bytes ahead of the first H1 with the concatenation indication (rows 0 to 2) leave as the tail of the old VC-4. A single AU-4 whose H1 and H2 are corrupted into exactly the concatenation indication stops for a few frames. The byte marks and the receive rule are exercised by the top-level cases only. An upstream NDF on a through AU-4 or AU-4-Xc costs a receiver of the transmit line the container that starts at the new J1, and the interrupted container ends in fixed stuff, because the transmit NDF follows a frame later and a 64-byte store cannot bring it forward. B3 errors are counted across it. The drop path gets only bytes the upstream sent. A group takes about 15 frames to show in the status after it forms. |
+| HO pointer | A line that turns to noise reaches AU-LOP at its 8th noise frame, because every frame that is neither the active normal pointer nor AIS extends one run. This is stricter than G.783's separate counts for mixed sequences (4 invalid pointers, an NDF and 3 invalid pointers give LOP here). Until then the E1s carry noise, up to 219 bytes each, the last of them 9.02 frames after the noise began (`msp_on_lof`). After an upstream NDF with a pointer jump the E1s of that VC-4 carry all-ones for up to 10.3 frames (5.86 at STM-16), because the multiframe phase is unknown for two frames, the lanes wait for the next TU-12 pointer word, and the desynchronizer restarts at the next V5 and refills. The lanes report TU-AIS meanwhile, so with no SNCP hold-off those E1s move to the other copy (`pointer_events`, `pointer_events_tu_sweep`). A third equal new pointer that moves the offset also discards the realigned container's bytes ahead of its J1. AU-LOP and AU-AIS are not told apart downstream of the pointer processor. The reference model's line parser still uses the older interpreter, without the run rule. |
 | Framer | A noisy line that also carries a payload framing word is never declared, because both candidates keep failing B1. More than three recurring payload words at the true offset can delay declaration. An errored STM-16 line took 4.09 frames in the framer's bench (the 4-frame target applies to clean streams). |
-| Section overhead | A receive reset alone clears the accepted K1 and K2 without a K1/K2 event, so `RX_K` can drop to zero without an interrupt. The B2 errors of an MS-AIS frame before acceptance are counted, so with a low threshold they can raise B2 excessive, and MSP SF, one frame before MS-AIS is declared. An M1 count from just before a signal fail is still sent in the first M1 after it, because the count belongs to a frame received before the fail. |
+| Section overhead | The B2 errors of an MS-AIS frame before acceptance are counted, so with a low threshold they can raise B2 excessive, and MSP SF, one frame before MS-AIS is declared. An M1 count from just before a signal fail is still sent in the first M1 after it, because the count belongs to a frame received before the fail. |
 | Desynchronizer | Leak rates other than the fastest are checked against the model's leak steps, with the RTL equal to the model stamp for stamp, and not by phase against the source, and full absorption is run only at the fastest rate. The desynchronizer's own bench with C-bit errors in most multiframes measures 0.307 UI peak-to-peak from frame 240 with the reset loop settings, and 0.184 UI with the bench's own acquisition settings. After an SNCP hand-over a residue under 1 UI is left to the loop, which leaves the settled jitter at +50 ppm between 0.19 and 0.25 UI (0.233 UI worst at the top level). |
 | Mapper | An E1 that stops abruptly can cost one counted slip. An upstream that offers a byte one visit later than the specification allows leaves about 33 bits of margin from empty (estimate, not measured). |
 | Low-order | Recovery after a source change took up to 4.92 frames at STM-16 in the lane's bench. BIP-2 excessive and degraded use fixed 32-multiframe blocks rather than the G.783 statistical rule. LO UNEQ and PLM are SNCP signal fails whatever the AIS enables say. SNCP commands wait while a commit is busy. Under TIM or UNEQ consequent action the lane's marks can be set with `valid` low (nothing reads them). |
@@ -215,6 +217,6 @@ built, or a weakness found by a test, a review or reasoning.
 | Tests | A full `.ci/run` took 35.3 minutes on 8 cores, against the 30 minutes CI aims at. `second_counters` must run past an 8,000-frame boundary at STM-1 and took about 29 minutes of a CI run with coverage, all of it in the simulated design, so it sets a floor under the CI time. With `JOBS=2` the CI run is estimated from the measured CPU profile at 100 to 119 minutes, against 100, and has not been measured. The `hopp` and `lo_rx` unit benches read signals inside the design, so their harnesses keep every signal public, which slows them. |
 | Timing | Every synthesis margin is before placement and without wire load. The registered row number of each tile grid drives the read multiplexer of every data bit through a chain of 13 to 17 buffers on the worst paths. The RAM wrappers' address checks start at the second clock edge, so an out-of-range access on the first edge after reset is not caught. |
 | Implementation | Only `cpd_hopp`, `cpd_ho_pohgen` and `cpd_tx_soh` have been laid out (`make pnr`), and the `cpd_hopp` and `cpd_tx_soh` layouts predate their current RTL. `cpd_vc4_xc`, `cpd_cfg_cdc`, `cpd_rx_framer`, `cpd_ho_pohmon`, `cpd_rx_soh`, `cpd_desync` and `cpd_vc12_xc` are under 40,000 cells but not yet laid out, and `cpd_host`, `cpd_mapper` and `cpd_lo_rx` are above it. The full design is only synthesized. The top-level test on the whole synthesized netlist has not run (its Verilator build was unfinished after 57 minutes), and only routed unit netlists have run a top-level case. The Icarus X check cannot take a routed unit inside the RTL, because Icarus cannot parse the RTL's concurrent assertions. |
-| Formal | The elastic-store proof rests on about 40 helper invariants, with the line status inputs free, the receive reset only at the start, N = 1 and no concatenated slots, and it does not show that the right bytes carry the discard flag. Its failing mutants fail in the induction step, so they give no trace, and its cover task reaches only shallow states (the simulation counts show the checks fire). At a clock ratio of 1.5 the overrun limit leaves one word of margin. `dv/coverage/report.py` prints an unhit plan cover point but does not fail on it. The SNCP timer cover points follow signal fail only, not SD or commands. |
+| Formal | The elastic-store proof rests on about 40 helper invariants, with the line status inputs free, the receive reset only at the start, N = 1 and no concatenated slots, and it does not show that the right bytes carry the discard flag. Its failing mutants fail in the induction step, so they give no trace, and its cover task reaches only shallow states (the simulation counts show the checks fire). At a clock ratio of 1.5 the overrun limit leaves one word of margin. |
 | Release | Release 1.0 is not tagged, because the split-map frame that lets a group's members through (`concat_split_map`) and the MSP command switch at 8.11 frames remain open. |
 | Not built | VC-3, virtual concatenation, tandem connection monitoring, STM-64 and E1 retiming, all of them later work. |

@@ -762,9 +762,6 @@ Known issues
    * - Function arms that return are not measured
      - Verilator 5.052 places their counters after the ``return``. The 68 lines and 48 branches involved are
        excluded and their logic is judged at the call sites only.
-   * - Some top-level cases are expected failures
-     - The cases marked ``xfail`` in the test lists, each with its reason, still run to their end or first
-       failure, and their partial runs count in the figures.
    * - Observers behind some cover points
      - The harness points of the SNCP timers take SF from TU-AIS, TU-LOP, UNEQ, PLM and TIM only, and a
        disabled drop is not followed. SD and commands are followed by the selector's own points.

@@ -7,12 +7,12 @@ import numpy as np
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from top_cases_protection import (FC, GEO, GLOBAL_MSP_EAST, MSP_FORCE_PROTECTION, MSP_FORCE_WORKING, N,  # noqa: E402
-                                  data_segments, msp_on_copy_a, stray_owner, two_lines)
+                                  data_segments, msp_on_copy_a, stray_owner, switch_instant, two_lines)
 from top_cases import active_e1s  # noqa: E402
 import regs  # noqa: E402
 from model import BitShifter  # noqa: E402
 from model.protection import (b2_degraded_declared, b2_error_masks, lof_declared_span, los_declared,  # noqa: E402
-                              ms_ais_declared)
+                              ms_ais_declared, msp_hit_faults)
 
 MSP_MANUAL_PROTECTION = 4
 MSP_MANUAL_WORKING = 5
@@ -103,7 +103,8 @@ class FaultyLine:
 
 
 class Matrix:
-    def __init__(self, h, apb, host, lines):
+    def __init__(self, dut, h, apb, host, lines):
+        self.dut = dut
         self.h = h
         self.apb = apb
         self.host = host
@@ -174,13 +175,15 @@ class Matrix:
         await self.apb.write(regs.MSP, 1 | (COMMANDS[kind, to_east] << 4))
         await self.host.commit(wait=False)
         moved, _ = await self.watch(to_east, old, 0, 3 * FC)
+        instant = switch_instant(self.dut, moved[1])
         await self.h.run_frames(1)
         # a configuration write is refused while the commit is still copying tables
         await self.committed()
         await self.apb.write(regs.MSP, 1)
         await self.host.commit()
         self.switches.append({"kind": kind, "to_east": to_east, "begin": moved[0], "moved": moved,
-                              "declared": None, "phase": old.phase_at(moved[0])})
+                              "instant": instant, "origin": instant, "declared": None,
+                              "phase": old.phase_at(instant)})
         await self.until(moved[1] + STEP_FRAMES * FC)
 
     async def defect(self, kind, to_east):
@@ -194,13 +197,14 @@ class Matrix:
         old.set(kind, True)
         limit = (OOF_BAD + LOF_FRAMES + 8 if kind == "lof" else 12) * FC
         moved, seen = await self.watch(to_east, old, STATUS_BIT[kind], limit)
+        instant = switch_instant(self.dut, moved[1])
         await h.run_frames(1)
         old.set(kind, False)
 
         if kind == "lof":
             lo, hi = lof_declared_span(first, OOF_BAD, LOF_FRAMES)
-            declared = seen[0]
-            rule = (old.start(lo) - POLL, old.start(hi) + POLL)
+            declared = old.start(lo)
+            rule = (declared - POLL, old.start(hi) + POLL)
         else:
             frame, offset = {"los": lambda: los_declared(GEO, first, LOS_BITS),
                              "ms_ais": lambda: ms_ais_declared(GEO, first),
@@ -208,8 +212,8 @@ class Matrix:
             declared = old.start(frame) + offset
             rule = (declared - 2 * POLL, declared + FC)
         self.switches.append({"kind": kind, "to_east": to_east, "begin": old.start(first), "moved": moved,
-                              "declared": declared, "seen": seen, "rule": rule,
-                              "phase": old.phase_at(moved[0])})
+                              "instant": instant, "origin": declared, "declared": declared, "seen": seen,
+                              "rule": rule, "phase": old.phase_at(instant)})
 
         await self.recovered(old)
         if kind == "sd":
@@ -251,16 +255,18 @@ def mend_runs(data, runs, stray, bits):
 
 
 def check_e1(e, cycles, data, source, sources, switches):
-    """Every egress byte of one E1 is in order or all-ones, and each switch leaves one all-ones episode.
+    """Every egress byte of one E1 is in order or all-ones, and each switch is a hit.
 
-    Returns the faults, per switch the cycle of the first byte of the run that resumed (None when the E1 ran
-    straight through), and per switch the number of source bits repeated there.
+    Returns the faults, per switch the cycle of the first byte of the run that ended the all-ones episode
+    (None when there was none), the resume delay of the hit rule in frames from the switch's origin (None
+    when the E1 did not resume), and the number of source bits repeated at each switch.
     """
     bits = reference_bits(source, data)
     runs, stray = data_segments(data, source)
     runs, stray = mend_runs(data, runs, stray, bits)
     faults = []
     resumed = [None] * len(switches)
+    delays = [None] * len(switches)
     repeated = [0] * len(switches)
     shown = [(int(cycles[r[0]]), r[2], r[3]) for r in runs]
 
@@ -270,7 +276,7 @@ def check_e1(e, cycles, data, source, sources, switches):
         faults.append(f"E1 {e}: {len(stray)} bytes neither all-ones nor in order at cycles {where}"
                       + (f", bits of E1 {owner}" if owner is not None else ""))
     if not runs:
-        return faults + [f"E1 {e}: no data"], resumed, repeated
+        return faults + [f"E1 {e}: no data"], resumed, delays, repeated
     if runs[0][0] > 1:
         faults.append(f"E1 {e}: all-ones at the start of the capture, first run at cycle {int(cycles[runs[0][0]])}")
     if data.size - runs[-1][1] > 1:
@@ -304,13 +310,15 @@ def check_e1(e, cycles, data, source, sources, switches):
         elif np.any(gap != 0xFF):
             faults.append(f"E1 {e}: bytes other than all-ones between runs at switch {index}")
 
+    # hit rule, up to the onset of the next switch
     for index, switch in enumerate(switches):
-        if resumed[index] is None:
-            through = any(cycles[r[0]] <= switch["moved"][0] and cycles[r[1] - 1] >= switch["window"][1]
-                          for r in runs)
-            if not through and cycles[-1] > switch["window"][1]:
-                faults.append(f"E1 {e}: no data across switch {index}, runs {shown}")
-    return faults, resumed, repeated
+        until = switches[index + 1]["begin"] if index + 1 < len(switches) else None
+        delays[index], hit = msp_hit_faults(cycles, data, runs, stray, switch["instant"], FC, N,
+                                            origin=switch["origin"], until=until)
+        if hit:
+            faults.append(f"E1 {e}: against the hit rule at switch {index} (cycle {switch['instant']}): "
+                          f"{'; '.join(hit)}, runs {shown}")
+    return faults, resumed, delays, repeated
 
 
 async def msp_matrix_case(dut, east_phase, east_au4, order):
@@ -331,7 +339,7 @@ async def msp_matrix_case(dut, east_phase, east_au4, order):
     h.start_capture(keep_lines=False)
     await h.run_frames(SETTLE)
 
-    matrix = Matrix(h, apb, host, lines)
+    matrix = Matrix(dut, h, apb, host, lines)
     to_east = True
     for kind in order:
         if kind in DEFECTS:
@@ -347,32 +355,37 @@ async def msp_matrix_case(dut, east_phase, east_au4, order):
         switch["window"] = (switch["begin"] - FC // 4, switch["moved"][1] + (STEP_FRAMES - 1) * FC)
     faults = []
     resumes = [[] for _ in switches]
+    episodes = [0 for _ in switches]
     repeats = [[] for _ in switches]
     for e in active:
         cycles, data, _ = h.egress_bytes(e, first=SETTLE - 4)
-        found, resumed, repeated = check_e1(e, cycles, data, west[e], west, switches)
+        found, resumed, delays, repeated = check_e1(e, cycles, data, west[e], west, switches)
         faults += found
-        for index, cycle in enumerate(resumed):
-            resumes[index].append((cycle, e))
+        for index, delay in enumerate(delays):
+            resumes[index].append((delay, e))
+            episodes[index] += resumed[index] is not None
             if repeated[index]:
                 repeats[index].append((repeated[index], e))
 
     row_faults = []
     for index, switch in enumerate(switches):
-        moved = switch["moved"][0]
+        instant = switch["instant"]
         declared = switch["declared"]
-        slowest = max(resumes[index], key=lambda r: -1 if r[0] is None else r[0])
-        resume = slowest[0]
-        from_switch = max(0.0, (resume - moved) / FC) if resume is not None else 0.0
-        from_declared = max(0.0, (resume - declared) / FC) if resume is not None and declared else 0.0
-        bound = from_declared if declared else from_switch
-        through = sum(1 for cycle, _ in resumes[index] if cycle is None)
         direction = "west to east" if switch["to_east"] else "east to west"
+        missing = [e for delay, e in resumes[index] if delay is None]
+        if missing:
+            row_faults.append(f"{switch['kind']} {direction}: {len(missing)} E1s never resumed, first E1 "
+                              f"{missing[0]}")
+        slowest = max(resumes[index], key=lambda r: -1.0 if r[0] is None else r[0])
+        bound = slowest[0] if slowest[0] is not None else 0.0
+        resume = switch["origin"] + bound * FC
+        from_switch = (resume - instant) / FC
+        through = len(active) - episodes[index]
         text = (f"{switch['kind']:7s} {direction}, H4 offset {east_phase}, east AU-4 pointer {east_au4}: "
                 f"slowest E1 {slowest[1]} resumed {from_switch:.2f} frames after the switch")
         if declared:
-            text += (f", {from_declared:.2f} after the declaration, selector moved "
-                     f"{(switch['moved'][1] - declared) / FC:.2f} frames after it")
+            text += (f", {bound:.2f} after the model's declaration, selector moved "
+                     f"{(instant - declared) / FC:.2f} frames after it")
         text += f" ({through} E1s ran through, old line multiframe phase {switch['phase']:.2f} at the switch)"
         if repeats[index]:
             most = max(repeats[index])
@@ -386,9 +399,9 @@ async def msp_matrix_case(dut, east_phase, east_au4, order):
             if switch["seen"][1] < lo or switch["seen"][0] > hi:
                 row_faults.append(f"{switch['kind']} {direction}: host saw the defect "
                                   f"{(switch['seen'][1] - declared) / FC:+.2f} frames from its declaration rule")
-            if switch["moved"][1] - declared > FC + 3 * POLL:
+            if instant - declared > FC + 3 * POLL:
                 row_faults.append(f"{switch['kind']} {direction}: selector moved "
-                                  f"{(switch['moved'][1] - declared) / FC:.2f} frames after the declaration")
+                                  f"{(instant - declared) / FC:.2f} frames after the declaration")
     faults = row_faults + faults
     for fault in faults[:len(row_faults) + 16]:
         dut._log.info(fault)

@@ -198,8 +198,11 @@ E1s active on every slot. Known failures are marked ``xfail`` with their reason 
      - Forced, manual, SD, LOS, LOF and MS-AIS switches, each in the middle of a TU-12 multiframe and in
        alternating directions, with the H4 phases 0 to 3 frames apart and another east AU-4 pointer in each
        run. Each kind goes west to east in two runs and east to west in the other two. Every egress bit is
-       in order or all-ones, no bit is repeated, bits are skipped only behind all-ones, and the slowest E1
-       resumes within 8 frames of the switch, or of the declaration for a defect
+       in order or all-ones, and every E1 is held to the hit rule of the specification at every switch,
+       taken at the cycle the testbench records for it. Its resume is timed from the switch, or for a defect
+       from the declaration instant of the model (the start of the model's span for LOF), and the selector
+       must move within 1 frame of that instant. The status poll only checks that the host sees the defect
+       when the model declares it
    * - ``msp_resume_los``, ``msp_resume_lof``, ``msp_resume_ms_ais``, ``msp_resume_b2_exc``
      - 1
      - Selector move and E1 resume time from the declaration instant that the specification gives for each

@@ -1121,7 +1121,8 @@ async def msp_resume_case(dut, defect):
         lo, hi = line.start(span[0]), line.start(span[1])
         assert lo <= seen <= hi + 64, (f"LOF seen {(seen - line.start(first)) / FC:.2f} frames after the noise, "
                                        f"rule {span[0] - first} to {span[1] - first}")
-        instant = seen
+        # the host poll lags the declaration, so timing starts at the earliest frame the rule allows
+        instant = lo
     else:
         instant = line.start(frame) + offset
         assert -64 <= seen - instant <= FC, f"{defect} seen {(seen - instant) / FC:+.2f} frames from its rule"

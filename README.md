@@ -101,7 +101,7 @@ stated, on fixed seeds from random initial state with assertions on.
 | Target | Requirement | Measured | Test |
 |---|---|---|---|
 | Framing | Clean frame within 4 frames at any of the 8 bit offsets | 1.96 to 2.09 frames, STM-1, with a false A1/A2 word one bit off the true grid every frame. STM-16: 2.00 to 2.11 frames. 1.18 to 1.98 frames at STM-1 and STM-16 in the framer's own bench | `framing` (both builds), `test_rx_framer.py` |
-| MSP switch on a defect | Move within 1 frame of the defect, E1s error-free within 8 frames | From the declaration: LOS moved 0.99 frames, E1s clean 6.51 frames. LOF, timed from the start of the earliest frame in which the model allows the declaration (the design declared it one frame later): moved 1.01, clean 6.53. MS-AIS moved 0.56, clean 6.08. B2 excessive moved 0.01, clean 5.53. SD, LOS, LOF and MS-AIS switches in mid-multiframe with the lines' H4 phases 0 to 3 frames apart, both directions: at most 6.53 frames, all-ones until the E1s resume and no bit repeated. STM-16: moved 0.94 frames after LOS, E1s resumed 1.74 frames after the loss | `msp_resume_los`, `msp_resume_lof`, `msp_resume_ms_ais`, `msp_resume_b2_exc`, `protection_targets`, `msp_matrix_h4_0` to `msp_matrix_h4_3`, `msp_switch` (large) |
+| MSP switch on a defect | Move within 1 frame of the defect, E1s error-free within 8 frames | From the declaration: LOS moved 0.99 frames, E1s clean 6.51 frames. LOF, timed from the start of the earliest frame in which the model allows the declaration (the host saw the declaration 1.00 frame later): moved 1.01, clean 6.53. MS-AIS moved 0.56, clean 6.08. B2 excessive moved 0.01, clean 5.53. SD, LOS, LOF and MS-AIS switches in mid-multiframe with the lines' H4 phases 0 to 3 frames apart, both directions: at most 6.53 frames, all-ones until the E1s resume and no bit repeated. STM-16: moved 0.94 frames after LOS, E1s resumed 1.74 frames after the loss | `msp_resume_los`, `msp_resume_lof`, `msp_resume_ms_ais`, `msp_resume_b2_exc`, `protection_targets`, `msp_matrix_h4_0` to `msp_matrix_h4_3`, `msp_switch` (large) |
 | MSP switch by command | E1s error-free within 8 frames | Forced and manual switches in the middle of a TU-12 multiframe with the lines' H4 phases 0, 1, 2 and 3 frames apart and different AU-4 pointers, both directions: the slowest E1 resumes 5.47 to 5.55 frames after the switch, all-ones until then and no bit repeated | `msp_mid_multiframe_in_phase`, `msp_mid_multiframe_h4_1`, `msp_mid_multiframe`, `msp_mid_multiframe_h4_3`, `msp_matrix_h4_0` to `msp_matrix_h4_3` |
 | SNCP switch | Move within 1 frame of the defect, E1s error-free within 8 frames | Moved 0.02 frames after TU-LOP was declared, E1s clean 0.05 frames after the declaration. STM-16: moved 0.02 frames after TU-AIS | `protection_targets`, `sncp_switch` (both builds) |
 | SNCP hand-over | Steps of at most 1/8 UI, at most 8 UI in all, 0.25 UI peak-to-peak over 32 frames from 64 frames after the switch | Largest step 0.125 UI, largest movement 0.688 UI, worst settled 0.233 UI over 24 hand-overs (both directions, copies at the peak and trough of their fill ripple, with and without data next to the V bytes, -50, 0 and +50 ppm). 0.063, 0.873 and 0.248 UI in the desynchronizer's bench | `sncp_handover_phase`, `test_desync.py` |

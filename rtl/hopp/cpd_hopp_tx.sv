@@ -23,6 +23,7 @@ module cpd_hopp_tx
 );
 
   localparam bit CONC_EN = (N >= 4);
+  localparam int unsigned AUGS = 4;
   localparam int unsigned STAGES = 4;
   localparam au_ptr_t PTR_MAX = au_ptr_t'(782);
   localparam au_ptr_t I_BITS = au_ptr_t'(10'h2AA);
@@ -117,8 +118,8 @@ module cpd_hopp_tx
 
   function automatic slot_t lead_of(logic [N-1:0] conc, int unsigned s);
     slot_t group_base;
-    group_base = slot_t'(s & 3);
-    if ((s >= 4) && !conc[group_base]) return group_base;
+    group_base = slot_t'(s & (AUGS - 1));
+    if ((s >= AUGS) && !conc[group_base]) return group_base;
     return '0;
   endfunction
 
@@ -193,7 +194,7 @@ module cpd_hopp_tx
   always_comb begin
     logic spans;
     spans = 1'b0;
-    for (int m = 1; m < int'(N) && m < 4; m++) spans = spans || grp_now[m];
+    for (int m = 1; m < int'(N) && m < int'(AUGS); m++) spans = spans || grp_now[m];
     for (int j = 0; j < int'(N); j++) begin
       logic  leads;
       slot_t head;
@@ -546,8 +547,18 @@ module cpd_hopp_tx
   );
 
 `ifndef SYNTHESIS
-  int unsigned warm;
-  cpd_pos_t    pos_hist [HOPP_TX_LAT];
+  int unsigned         warm;
+  cpd_pos_t            pos_hist    [HOPP_TX_LAT];
+  slot_t               own_lead;
+  logic        [N-1:0] crosses_aug;
+
+  // AU-4-16c only with a member of slot 0 outside AUG-4 number 0
+  always_comb begin
+    own_lead = grouped ? lead : s;
+    for (int m = 0; m < int'(N); m++) begin
+      crosses_aug[m] = grp_now[m] && ((m % AUGS) != 0) && (lead_of(grp_now, m) == '0);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -575,8 +586,17 @@ module cpd_hopp_tx
   assert property (@(posedge clk) disable iff (!rst_n) s1_q.last |-> !adopt);
   a_leader_not_member :
   assert property (@(posedge clk) disable iff (!rst_n) grouped |-> !grp_now[lead]);
-  a_member_labelled :
-  assert property (@(posedge clk) disable iff (!rst_n) grouped |-> group_of[s] != GROUP_NONE);
+  a_member_label_of_leader :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    grouped |-> (group_of[lead] != GROUP_NONE) && (group_of[s] == group_of[lead])
+  );
+  a_16c_label_across_augs :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    (group_of[s] != GROUP_NONE) |->
+      ((group_of[s] == GROUP_16C) == ((own_lead == '0) && (|crosses_aug)))
+  );
   a_stage_fits :
   assert property (@(posedge clk) HOPP_TX_LAT >= STAGES);
 `endif

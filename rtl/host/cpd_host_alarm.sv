@@ -29,6 +29,7 @@ module cpd_host_alarm
   localparam int unsigned GLOBAL_BITS = 17;
   localparam int unsigned GROUP_HO = 2;
   localparam int unsigned GROUP_GLOBAL = 4;
+  localparam int unsigned K_EVENT = 16;
 
   typedef logic [LINE_BITS-1:0] line_bits_t;
   typedef logic [HO_BITS-1:0] ho_bits_t;
@@ -77,7 +78,7 @@ module cpd_host_alarm
       line_level[l][8] = status_i.rx_reset[l];
       line_level[l][9] = status_i.clk_dead[l];
       line_pulse[l] = '0;
-      line_pulse[l][16] = (rpt_valid_i[l] && rpt_i[l].k_change) || k_change_i[l];
+      line_pulse[l][K_EVENT] = (rpt_valid_i[l] && rpt_i[l].k_change) || k_change_i[l];
       line_pulse[l][17] = rpt_valid_i[l] && rpt_i[l].s1_change;
       line_pulse[l][18] = rpt_valid_i[l] && rpt_i[l].j0_change;
       line_pulse[l][19] = status_i.dcc_ovf[l][0];
@@ -281,6 +282,35 @@ module cpd_host_alarm
   end
 
 `ifndef SYNTHESIS
+  typedef struct packed {
+    byte_t k2;
+    byte_t k1;
+  } rx_k_t;
+
+  rx_k_t rx_k_seen_q[LINES];
+  rx_k_t rx_k_prev_q[LINES];
+
+  // RX_K as the reports leave it, kept apart from the event logic
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int l = 0; l < int'(LINES); l++) begin
+        rx_k_seen_q[l] <= '0;
+        rx_k_prev_q[l] <= '0;
+      end
+    end else begin
+      for (int l = 0; l < int'(LINES); l++) begin
+        if (rpt_valid_i[l]) rx_k_seen_q[l] <= '{k2: rpt_i[l].k2, k1: rpt_i[l].k1};
+        rx_k_prev_q[l] <= rx_k_seen_q[l];
+      end
+    end
+  end
+
+  for (genvar l = 0; l < int'(LINES); l++) begin : g_k_check
+    a_rx_k_change_sets_event :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (rx_k_seen_q[l] != rx_k_prev_q[l]) |=> line_evt[l][K_EVENT]);
+  end
+
   a_irq_has_cause :
   assert property (@(posedge clk) disable iff (!rst_n) irq_o |-> $past(|(summary & irq_enable)));
   a_pulse_sets_event :

@@ -125,25 +125,15 @@ module cpd_host_rxsec
 
 `ifndef SYNTHESIS
   logic [1:0] ow_report_q;
-  logic [1:0] k_change_q;
-  logic [15:0] rx_k_q[LINES];
 
   always_ff @(posedge clk) begin
     for (int l = 0; l < int'(LINES); l++) begin
       ow_report_q[l] <= rpt_valid_i[l] && rpt_i[l].ow_valid;
-      k_change_q[l] <= k_change_o[l];
-      rx_k_q[l] <= {rx_k2[l], rx_k1[l]};
     end
   end
 
   a_ow_change_needs_report :
   assert property (@(posedge clk) disable iff (!rst_n) (ow_change_o & ~ow_report_q) == '0);
-
-  for (genvar l = 0; l < int'(LINES); l++) begin : g_k_check
-    a_rx_k_change_has_event :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        ({rx_k2[l], rx_k1[l]} != rx_k_q[l]) |-> k_change_q[l]);
-  end
 `endif
 
 endmodule

@@ -13,8 +13,7 @@ module cpd_ram_1r1w_2clk #(
     output logic [ WIDTH-1:0] rdata_o
 );
 
-  // Arrays above this size go to tiles, smaller ones stay in flops. A layout build of one unit can lower
-  // it with CPD_FLOP_BITS to bring the unit under the cell limit of one layout.
+  // flop threshold, lowered by CPD_FLOP_BITS for unit layouts
 `ifdef CPD_FLOP_BITS
   localparam int unsigned FLOP_BITS = `CPD_FLOP_BITS;
 `else

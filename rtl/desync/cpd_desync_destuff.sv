@@ -312,9 +312,8 @@ module cpd_desync_destuff
     store_waddr = {s3.beat.pos, cur.wbits[7:6]};
   end
 
-  // The next state is written back one cycle late, so the tile write pins are driven from flops. A beat
-  // would read a stale entry if its position had a beat one or two cycles before, which the lanes never
-  // present (a_position_spacing), so there is no forwarding.
+  // write-back one cycle late, from flops to the tile pins
+  // no forwarding, as a position never repeats within two cycles (a_position_spacing)
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wb_valid <= 1'b0;

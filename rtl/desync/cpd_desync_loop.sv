@@ -1,7 +1,8 @@
 module cpd_desync_loop
   import cpd_pkg::*;
 #(
-    parameter int unsigned STORE_AW = E1_W + 2
+    parameter int unsigned STORE_AW = E1_W + 2,
+    parameter int unsigned WORD_W   = 64
 ) (
     input  logic                               clk,
     input  logic                               rst_n,
@@ -15,8 +16,8 @@ module cpd_desync_loop
     output logic                               store_b_re_o,
     output logic              [  STORE_AW-1:0] store_a_raddr_o,
     output logic              [  STORE_AW-1:0] store_b_raddr_o,
-    input  logic              [          63:0] store_a_i,
-    input  logic              [          63:0] store_b_i,
+    input  logic              [    WORD_W-1:0] store_a_i,
+    input  logic              [    WORD_W-1:0] store_b_i,
     output logic                               wb_valid_o,
     output e1_t                                wb_e1_o,
     output cpd_desync_nco_t                    wb_state_o,
@@ -32,13 +33,29 @@ module cpd_desync_loop
   localparam int unsigned FRAC = DESYNC_FRAC;
   localparam int unsigned RD_W = DESYNC_RD_W;
   localparam int unsigned T_W = DESYNC_T_W;
-  localparam int unsigned FILL_CENTRE = DESYNC_CENTRE_BYTES * 128 + EGRESS_LEAD;
+  localparam int unsigned P_W = $bits(DESYNC_P_NOM);
+  localparam int unsigned WBITS_W = $bits(visit_i.py.wbits);
+  localparam int unsigned TICKS_PER_BIT = 16;
+  localparam int unsigned TICK_W = $clog2(TICKS_PER_BIT);
+  localparam int unsigned BYTE_SHIFT = $clog2($bits(byte_t));
+  localparam int unsigned PHASE_W = WBITS_W + TICK_W;
+  localparam int unsigned FILL_W = PHASE_W + 1;
+  localparam int unsigned LEAD_W = T_W - FRAC;
+  localparam int unsigned ERR_W = 32;
+  localparam int unsigned GAIN_SHIFT = 16;
+  localparam int unsigned WIDE_W = ERR_W + GAIN_SHIFT;
+  localparam int unsigned SHIFT_W = $clog2(ERR_W);
+  localparam int unsigned BYTE_SEL_W = $clog2(WORD_W / $bits(byte_t));
+  localparam int unsigned WORD_SEL_W = STORE_AW - $bits(tpos_t);
+  localparam int unsigned RD_LOW_W = WORD_SEL_W + BYTE_SEL_W;
+  localparam int unsigned FILL_CENTRE = (DESYNC_CENTRE_BYTES << (BYTE_SHIFT + TICK_W)) + EGRESS_LEAD;
   localparam int signed AVAIL_MIN = DESYNC_AVAIL_MIN;
   localparam int signed AVAIL_MAX = DESYNC_AVAIL_MAX;
-  localparam logic [31:0] P_NOM = DESYNC_P_NOM;
-  localparam logic [31:0] P_MIN = 32'h7800_0000;
-  localparam logic [31:0] P_MAX = 32'h8800_0000;
+  localparam logic [P_W-1:0] P_NOM = DESYNC_P_NOM;
+  localparam logic [P_W-1:0] P_MIN = 'h7800_0000;
+  localparam logic [P_W-1:0] P_MAX = 'h8800_0000;
   localparam int signed LEAK_Q = 256;
+  localparam int unsigned LEAK_SHIFT = $clog2(LEAK_Q);
   localparam int unsigned KP_BASE = 6;
   localparam int unsigned KI_BASE = 15;
 
@@ -46,25 +63,30 @@ module cpd_desync_loop
   typedef logic signed [DESYNC_ACC_W-1:0] acc_t;
   typedef cpd_desync_nco_t nco_t;
   typedef cpd_desync_visit_t visit_t;
+  typedef logic [P_W-1:0] period_t;
+  typedef logic signed [WIDE_W-1:0] wide_t;
 
-  function automatic logic [31:0] p_clamp(input logic signed [47:0] v);
-    if (v > $signed({16'd0, P_MAX})) return P_MAX;
-    if (v < $signed({16'd0, P_MIN})) return P_MIN;
-    return v[31:0];
+  localparam wide_t WIDE_P_MIN = wide_t'(P_MIN);
+  localparam wide_t WIDE_P_MAX = wide_t'(P_MAX);
+
+  function automatic period_t p_clamp(input wide_t v);
+    if (v > WIDE_P_MAX) return P_MAX;
+    if (v < WIDE_P_MIN) return P_MIN;
+    return v[P_W-1:0];
   endfunction
 
   // E6: fill
-  visit_t                v6;
-  ttb_t                  now_q;
-  logic signed [   20:0] fill_q;
-  logic        [T_W-1:0] t6_w;
-  logic        [   19:0] phase_w;
-  logic        [   15:0] lead_w;
+  visit_t                    v6;
+  ttb_t                      now_q;
+  logic signed [ FILL_W-1:0] fill_q;
+  logic        [    T_W-1:0] t6_w;
+  logic        [PHASE_W-1:0] phase_w;
+  logic        [ LEAD_W-1:0] lead_w;
 
   always_comb begin
-    t6_w = visit_i.fresh ? {ttb_i + 16'(EGRESS_LEAD - 1), FRAC'(0)} : visit_i.st.t;
-    phase_w = {visit_i.py.wbits, 4'd0} - 20'($signed(visit_i.py.gap)) - {visit_i.st.rd, 7'd0} +
-        {13'd0, visit_i.st.lag, 4'd0};
+    t6_w = visit_i.fresh ? {ttb_i + ttb_t'(EGRESS_LEAD - 1), FRAC'(0)} : visit_i.st.t;
+    phase_w = (PHASE_W'(visit_i.py.wbits) << TICK_W) - PHASE_W'($signed(visit_i.py.gap)) -
+        (PHASE_W'(visit_i.st.rd) << (BYTE_SHIFT + TICK_W)) + (PHASE_W'(visit_i.st.lag) << TICK_W);
     lead_w = t6_w[T_W-1:FRAC] - ttb_i;
   end
 
@@ -77,14 +99,14 @@ module cpd_desync_loop
       v6      <= visit_i;
       v6.st.t <= t6_w;
       now_q   <= ttb_i;
-      fill_q  <= 21'($signed(phase_w)) + 21'($signed(lead_w));
+      fill_q  <= FILL_W'($signed(phase_w)) + FILL_W'($signed(lead_w));
     end
   end
 
   // E7: error
-  visit_t             v7;
-  ttb_t               now7_q;
-  logic signed [31:0] err_q;
+  visit_t                  v7;
+  ttb_t                    now7_q;
+  logic signed [ERR_W-1:0] err_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -94,27 +116,27 @@ module cpd_desync_loop
     end else begin
       v7     <= v6;
       now7_q <= now_q;
-      err_q  <= ((32'(fill_q) - 32'(FILL_CENTRE)) <<< 8) - 32'(v6.st.acc);
+      err_q  <= ((ERR_W'(fill_q) - ERR_W'(FILL_CENTRE)) <<< LEAK_SHIFT) - ERR_W'(v6.st.acc);
     end
   end
 
   // E8: loop filter shifts
-  visit_t             v8;
-  ttb_t               now8_q;
-  logic signed [47:0] big_w;
-  logic        [ 4:0] kp_w;
-  logic        [ 4:0] ki_w;
-  logic signed [47:0] prop_q;
-  logic signed [47:0] psub_q;
+  visit_t               v8;
+  ttb_t                 now8_q;
+  wide_t                big_w;
+  logic   [SHIFT_W-1:0] kp_w;
+  logic   [SHIFT_W-1:0] ki_w;
+  wide_t                prop_q;
+  wide_t                psub_q;
 
   always_comb begin
-    big_w = 48'(err_q) <<< 16;
-    if (v7.st.acq != 8'd0) begin
-      kp_w = 5'(cfg_i.acq_kp_shift) + 5'(KP_BASE);
-      ki_w = 5'(cfg_i.acq_ki_shift) + 5'(KI_BASE);
+    big_w = wide_t'(err_q) <<< GAIN_SHIFT;
+    if (v7.st.acq != '0) begin
+      kp_w = SHIFT_W'(cfg_i.acq_kp_shift) + SHIFT_W'(KP_BASE);
+      ki_w = SHIFT_W'(cfg_i.acq_ki_shift) + SHIFT_W'(KI_BASE);
     end else begin
-      kp_w = 5'(cfg_i.kp_shift) + 5'(KP_BASE);
-      ki_w = 5'(cfg_i.ki_shift) + 5'(KI_BASE);
+      kp_w = SHIFT_W'(cfg_i.kp_shift) + SHIFT_W'(KP_BASE);
+      ki_w = SHIFT_W'(cfg_i.ki_shift) + SHIFT_W'(KI_BASE);
     end
   end
 
@@ -128,24 +150,24 @@ module cpd_desync_loop
       v8     <= v7;
       now8_q <= now7_q;
       prop_q <= big_w >>> kp_w;
-      psub_q <= $signed({16'd0, v7.st.p}) - (big_w >>> ki_w);
+      psub_q <= wide_t'(v7.st.p) - (big_w >>> ki_w);
     end
   end
 
   // E9: integral word and the period for this visit
-  visit_t             v9;
-  ttb_t               now9_q;
-  logic        [31:0] p9_w;
-  logic signed [47:0] pesub_w;
-  logic signed [47:0] pesub_q;
+  visit_t  v9;
+  ttb_t    now9_q;
+  period_t p9_w;
+  wide_t   pesub_w;
+  wide_t   pesub_q;
 
   // the three candidates are formed in parallel, so the clamp and the subtraction share one cycle
   always_comb begin
     p9_w = v8.data ? p_clamp(psub_q) : v8.st.p;
-    if (psub_q > $signed({16'd0, P_MAX})) begin
-      pesub_w = $signed({16'd0, P_MAX}) - prop_q;
-    end else if (psub_q < $signed({16'd0, P_MIN})) begin
-      pesub_w = $signed({16'd0, P_MIN}) - prop_q;
+    if (psub_q > WIDE_P_MAX) begin
+      pesub_w = WIDE_P_MAX - prop_q;
+    end else if (psub_q < WIDE_P_MIN) begin
+      pesub_w = WIDE_P_MIN - prop_q;
     end else begin
       pesub_w = psub_q - prop_q;
     end
@@ -160,15 +182,15 @@ module cpd_desync_loop
       v9      <= v8;
       v9.st.p <= p9_w;
       now9_q  <= now8_q;
-      pesub_q <= v8.data ? pesub_w : $signed({16'd0, P_NOM});
+      pesub_q <= v8.data ? pesub_w : wide_t'(P_NOM);
     end
   end
 
   // E10: leak
-  visit_t        v10;
-  ttb_t          now10_q;
-  logic   [31:0] pe_q;
-  nco_t          st10_w;
+  visit_t  v10;
+  ttb_t    now10_q;
+  period_t pe_q;
+  nco_t    st10_w;
 
   always_comb begin
     st10_w = v9.st;
@@ -199,30 +221,32 @@ module cpd_desync_loop
   // E11: stamp and issue
   /* verilator lint_off UNUSEDSIGNAL */
   // the last stage carries the whole visit record, of which only part is still needed
-  visit_t                v11;
+  visit_t                   v11;
   /* verilator lint_on UNUSEDSIGNAL */
-  stamp_t                stamp_w;
-  logic                  issue_w;
-  stamp_t                stamp_q;
-  logic                  issue_q;
-  logic   [        31:0] pe11_q;
-  logic   [         4:0] held_rd_w;
-  logic   [         2:0] held_rd_q;
-  logic                  read_new_w;
-  logic                  read_old_w;
-  logic   [STORE_AW-1:0] addr_new_w;
-  logic   [STORE_AW-1:0] addr_old_w;
+  stamp_t                   stamp_w;
+  logic                     issue_w;
+  stamp_t                   stamp_q;
+  logic                     issue_q;
+  period_t                  pe11_q;
+  logic    [  RD_LOW_W-1:0] held_rd_w;
+  logic    [BYTE_SEL_W-1:0] held_rd_q;
+  logic                     read_new_w;
+  logic                     read_old_w;
+  logic    [  STORE_AW-1:0] addr_new_w;
+  logic    [  STORE_AW-1:0] addr_old_w;
 
   // on a hand-over the byte still comes from the old copy, while the new copy gives the bits held
   // ahead of its read count, so each store is read at most once
   always_comb begin
-    stamp_w    = stamp_t'((v10.st.t + (T_W'(1) << (FRAC - 1))) >> FRAC);
-    issue_w    = v10.valid && ((stamp_w - now10_q) < 16'(EGRESS_LEAD));
-    held_rd_w  = v10.st.rd[4:0] - 1'b1 + 5'(issue_w);
+    stamp_w = stamp_t'((v10.st.t + (T_W'(1) << (FRAC - 1))) >> FRAC);
+    issue_w = v10.valid && ((stamp_w - now10_q) < stamp_t'(EGRESS_LEAD));
+    held_rd_w = v10.st.rd[RD_LOW_W-1:0] - 1'b1 + RD_LOW_W'(issue_w);
     read_new_w = v10.data && (v10.handover || issue_w);
     read_old_w = v10.data && v10.handover && issue_w;
-    addr_new_w = {v10.st.pos, v10.handover ? held_rd_w[4:3] : v10.st.rd[4:3]};
-    addr_old_w = {v10.x_pos, v10.x_rd[4:3]};
+    addr_new_w = {
+      v10.st.pos, v10.handover ? held_rd_w[RD_LOW_W-1:BYTE_SEL_W] : v10.st.rd[RD_LOW_W-1:BYTE_SEL_W]
+    };
+    addr_old_w = {v10.x_pos, v10.x_rd[RD_LOW_W-1:BYTE_SEL_W]};
   end
 
   assign store_a_re_o    = v10.st.lane ? read_old_w : read_new_w;
@@ -242,27 +266,27 @@ module cpd_desync_loop
       stamp_q   <= stamp_w;
       issue_q   <= issue_w;
       pe11_q    <= pe_q;
-      held_rd_q <= held_rd_w[2:0];
+      held_rd_q <= held_rd_w[BYTE_SEL_W-1:0];
     end
   end
 
   // E12: byte, state write-back
-  nco_t         st12_w;
-  byte_t        byte_w;
-  logic  [63:0] word_w;
-  logic  [63:0] word_old_w;
-  byte_t        new_byte_w;
-  byte_t        old_byte_w;
-  byte_t        bits_w;
-  logic  [ 2:0] byte_sel_w;
+  nco_t                   st12_w;
+  byte_t                  byte_w;
+  logic  [    WORD_W-1:0] word_w;
+  logic  [    WORD_W-1:0] word_old_w;
+  byte_t                  new_byte_w;
+  byte_t                  old_byte_w;
+  byte_t                  bits_w;
+  logic  [BYTE_SEL_W-1:0] byte_sel_w;
 
   always_comb begin
     word_w = v11.st.lane ? store_b_i : store_a_i;
     word_old_w = v11.st.lane ? store_a_i : store_b_i;
-    byte_sel_w = v11.handover ? held_rd_q : v11.st.rd[2:0];
-    new_byte_w = word_w[byte_sel_w*8+:8];
-    old_byte_w = word_old_w[v11.x_rd[2:0]*8+:8];
-    bits_w     = 8'(v11.handover ? ({v11.x_held, old_byte_w} >> v11.x_lag)
+    byte_sel_w = v11.handover ? held_rd_q : v11.st.rd[BYTE_SEL_W-1:0];
+    new_byte_w = word_w[byte_sel_w*$bits(byte_t)+:$bits(byte_t)];
+    old_byte_w = word_old_w[v11.x_rd[BYTE_SEL_W-1:0]*$bits(byte_t)+:$bits(byte_t)];
+    bits_w     = byte_t'(v11.handover ? ({v11.x_held, old_byte_w} >> v11.x_lag)
                                  : ({v11.st.held, new_byte_w} >> v11.st.lag));
     byte_w = v11.data ? bits_w : 8'hFF;
     st12_w = v11.st;
@@ -272,7 +296,7 @@ module cpd_desync_loop
       if (v11.data) st12_w.rd = v11.st.rd + 1'b1;
     end
     st12_w.lbit = v11.lbit;
-    if ((v11.fbit != v11.st.fbit) && (v11.st.acq != 8'd0)) st12_w.acq = v11.st.acq - 1'b1;
+    if ((v11.fbit != v11.st.fbit) && (v11.st.acq != '0)) st12_w.acq = v11.st.acq - 1'b1;
     st12_w.fbit = v11.fbit;
   end
 
@@ -283,7 +307,7 @@ module cpd_desync_loop
   // E13: port
   rd_t avail11_w;
 
-  assign avail11_w = v11.py.wbits[15:3] - v11.st.rd;
+  assign avail11_w = v11.py.wbits[WBITS_W-1:BYTE_SHIFT] - v11.st.rd;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -314,7 +338,7 @@ module cpd_desync_loop
 
   a_issue_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-    issue_w |-> ((stamp_w - now10_q) >= 16'(EGRESS_LEAD - EGRESS_WINDOW)));
+    issue_w |-> ((stamp_w - now10_q) >= stamp_t'(EGRESS_LEAD - EGRESS_WINDOW)));
   a_period_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     v11.valid |-> (pe11_q >= P_MIN) && (pe11_q <= P_MAX));

@@ -104,9 +104,9 @@ multiframe. A V2 with no V1 before it (after reset or a source change) is ignore
      - NORM state, NDF within one bit of 0110, SS = 10, at least three pointers since the last NDF,
        increment or decrement, and three or more I bits (increment) or D bits (decrement) inverted against
        the active pointer while the other set has fewer than three inverted. A pointer taken without an
-       NDF (three equal new pointers, fast acquisition of a normal pointer, or a pointer held across a
-       loss of the multiframe phase) counts as three pointers old, because an upstream that sent it made
-       no adjustment in those multiframes.
+       NDF (three equal new pointers or fast acquisition of a normal pointer) counts as three pointers
+       old, because an upstream that sent it made no adjustment in those multiframes. Pointer words lost
+       with the multiframe phase count as pointers (see below).
    * - Normal pointer
      - NORM state, NDF within one bit of 0110, SS = 10 and p equal to the active pointer
    * - New pointer
@@ -178,14 +178,14 @@ index comes from the new line's multiframe phase in ``side.mf``, so VC-12 beats 
 of the new source. The position reports TU-AIS in its status from the change until it issues the next V5.
 
 A change to a line source (an MSP switch or a new slot map) is also a hit on the whole slot. From the first
-non-SOH byte of the renewed frame until the fifth frame start of the lane's input after it (``HIT_FRAMES``
-= 5), ``sts_o``, ``pub_o`` and the host status word show TU-AIS for all 63 positions of the slot, as for
-slot AIS. The SNCP selector then squelches every E1 that reads this copy, and the desynchronizer counts every
-byte written up to the end of the hit as sent. An E1 therefore resumes with bits that the new line delivered
-at the end of the hit, which repeats nothing as long as the new copy lags the old one by less than 5 frames,
-and it resumes when 13 of those bytes are in the store, about 0.4 frame after the hit ends. The VC-12 beats
-of the slot are not held back during the hit, so the monitor and the destuffer are already in step with the
-new copy when it ends.
+non-SOH byte of the renewed frame until the ``HIT_FRAMES``-th frame start of the lane's input after it,
+``sts_o``, ``pub_o`` and the host status word show TU-AIS for all 63 positions of the slot, as for slot AIS.
+``HIT_FRAMES`` is the hit length that the interface specification gives. The SNCP selector then squelches
+every E1 that reads this copy, and the desynchronizer counts every byte written up to the end of the hit as
+sent. An E1 therefore resumes with bits that the new line delivered at the end of the hit, which repeats
+nothing as long as the new copy lags the old one by less than the hit, and it resumes when 13 of those bytes
+are in the store, about 0.4 frame after the hit ends. The VC-12 beats of the slot are not held back during
+the hit, so the monitor and the destuffer are already in step with the new copy when it ends.
 
 When the new source is not a line, or the tracker holds no pointer, the interpreter arms fast acquisition,
 forgets any V1 it holds and any pending justification, and stops issuing beats. The first V1/V2 pair that follows, with SS = 10, p below 140 and
@@ -215,6 +215,19 @@ next V1/V2 pair decides:
   the ``ndf`` mark;
 * any other word leaves the position waiting for a matching pointer, an NDF or three equal pointers.
 
+The pointer words that the gap hid still count toward the spacing of adjustments, because their multiframes
+went by upstream. Each position keeps the index of its last byte, and at its first byte after the gap it adds
+the number of V2 bytes that will have gone unevaluated to its count of pointers since the last adjustment
+(saturating at three):
+
+* one when the last byte came before V2 (index below 36), because the V1 held from before the gap is
+  dropped;
+* one more when the first byte after the gap has an index no higher than the last byte's and is not V1,
+  because that multiframe's V1 was lost.
+
+This assumes a gap shorter than one multiframe. A longer gap is counted short by whole multiframes, so an
+adjustment may then be refused, but never taken too soon.
+
 A position in AIS or LOP is not affected. An adjustment is never made in two consecutive multiframes, so the
 held pointer is either still right or is replaced by the next normal pointer, and no byte leaves at a stale
 offset. The desynchronizer restarts at the gap in ``mfi`` in any case and refills its store before the E1
@@ -235,13 +248,17 @@ interpreter, so that a pointer it hands over is one the interpreter would also h
   held one;
 * any other word, an AIS indication included, withdraws the held pointer.
 
-A slot in AU-AIS or squelch on the line withdraws all its entries through the same per-slot generation
-count that the lane uses. A loss of the multiframe phase (a TU-12 byte without ``side.mf_valid`` after one
-with it, outside AIS) steps that count too, because a V1 or V2 may have gone by unseen. The state is read at the pointer byte and written back one cycle later, and a
-second RAM holds a published copy (valid, pointer, pending justification and generation), which the lane
-reads with the address of the source position when it reads its own state. The tracker sees a byte at
-least four cycles before the lane reads the same byte's entry, and a position's bytes are at least 63 x
-``N`` cycles apart, so the lane always finds the entry as left by the byte it is processing.
+The tracker keeps its own generation count per slot, which steps on each rising edge of AU-AIS or squelch
+on the line's pointer bytes, as the lane's does, and also on each loss of the multiframe phase (a TU-12
+byte without ``side.mf_valid`` after one with it, outside AIS), because a V1 or V2 may have gone by unseen.
+An entry written under an older count is withdrawn. The lane's generation count does not step on a loss of
+the phase, because the lane keeps that in a count of its own.
+
+The state is read at the pointer byte and written back one cycle later, and a second RAM holds a published
+copy (valid, pointer, pending justification and generation), which the lane reads with the address of the
+source position when it reads its own state. The tracker sees a byte at least four cycles before the lane
+reads the same byte's entry, and a position's bytes are at least 63 x ``N`` cycles apart, so the lane
+always finds the entry as left by the byte it is processing.
 
 Path monitor
 ------------
@@ -389,7 +406,8 @@ delivered exactly once and in order.
        REI, RDI, RFI, K4 enhanced RDI, UNEQ, PLM, a foreign J2 trace against committed expected traces, a
        held write after a commit that must not go live, excessive and degraded BIP-2, squelch, two frames
        without a multiframe phase that hide a decrement's V1 and V2, with an increment and a decrement as the
-       first pointer words after them, AU-AIS followed by a source change with ``renew``, a relabelled
+       first pointer words after them and a word with three I bits inverted that follows an increment two
+       multiframes earlier and must be refused, AU-AIS followed by a source change with ``renew``, a relabelled
        source with equal pointers, and a reset in mid-traffic with a host access in the first cycle after it
    * - ``test_lo_rx_n16``
      - 20 frames at ``N = 16`` with different AU-4 offsets, TU multiframe phases and pointers per slot. At

@@ -120,6 +120,8 @@ class Tu12Tx:
             value = p ^ D_MASK
         elif event == "inv":
             ss = 0b00
+        elif isinstance(event, tuple) and event[0] == "err":
+            value = p ^ event[1]
         elif isinstance(event, tuple):
             kind, jump = event
             value = jump
@@ -304,6 +306,7 @@ class RefTu:
         self.renew_prev = False
         self.gen = 0
         self.sync = 0
+        self.last_idx = 0
         self.j2_idx = 0
 
     def _enter_norm(self, value, ndf):
@@ -390,8 +393,13 @@ class RefTu:
             self.just = None
             self.mark_inc = False
             self.new_count = 0
-            self.age = 3
+            # the pointer words of the multiframes that went by count toward the spacing of adjustments,
+            # taking the gap as less than one multiframe
+            wrapped = idx <= self.last_idx
+            words = int(wrapped and idx != 0) + int(self.last_idx < 36)
+            self.age = min(self.age + words, 3)
         self.sync = sync
+        self.last_idx = idx
         if renew and not self.renew_prev:
             self.fast = True
             self.lost = False

@@ -118,11 +118,15 @@ def build_stream(n, seed):
         a[32].events[65] = "dec"
         a[30].events[66] = "inc"
         a[33].events[66] = "dec"
+        # an increment at 64 and a word with I bits 9, 7 and 5 inverted at 66, which is too soon after it
+        # although the pointer word of 65 was never seen
+        a[34].events.update({64: "inc", 66: ("err", 0b1010100000)})
         # from acquisition to the squelch, and after the relabelled source took over
         notes["truth"] = {p: [(0, 235 * FRAME)] for p in list(range(10)) + [11, 21, 22, 23, 28]}
         notes["truth"][10] = [(0, 11 * 4 * FRAME)]
         for p in (30, 32, 33):
             notes["truth"][p] = [(262 * FRAME, 270 * FRAME)]
+        notes["truth"][34] = [(0, 235 * FRAME), (262 * FRAME, 270 * FRAME)]
         for p in range(63):
             notes["truth"].setdefault(p, []).append((300 * FRAME, 320 * FRAME))
     else:

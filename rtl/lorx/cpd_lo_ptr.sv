@@ -83,6 +83,7 @@ module cpd_lo_ptr
     logic [2:0] inv_count;
     logic [1:0] ais_count;
     logic [1:0] age;
+    logic [7:0] last_idx;
     byte_t      v1;
     logic       v1_seen;
     just_e      just;
@@ -227,6 +228,18 @@ module cpd_lo_ptr
     ptr_d_inv      = $countones(ptr_diff & D_BITS) >= 3;
   end
 
+  // pointer words that a loss of the multiframe phase hid from this position, counted from the last
+  // byte seen before the gap, which is assumed to be less than a multiframe back
+  logic       lost_wrap;
+  logic [1:0] lost_words;
+  logic [2:0] lost_age;
+
+  always_comb begin
+    lost_wrap  = (proc_idx <= cur.last_idx);
+    lost_words = 2'(lost_wrap && proc_idx != IDX_V1) + 2'(cur.last_idx < IDX_V2);
+    lost_age   = 3'(cur.age) + 3'(lost_words);
+  end
+
   // next entry
   tu_entry_t       nxt;
   logic            emit;
@@ -275,9 +288,10 @@ module cpd_lo_ptr
       nxt.just      = JUST_NONE;
       nxt.mark_inc  = 1'b0;
       nxt.new_count = '0;
-      nxt.age       = 2'(ADJ_SPACING);
+      nxt.age       = (lost_age > 3'(ADJ_SPACING)) ? 2'(ADJ_SPACING) : 2'(lost_age);
     end
-    nxt.sync = proc_sync;
+    nxt.sync     = proc_sync;
+    nxt.last_idx = proc_idx;
 
     // first byte after a source change, the new line's pointer is taken at once
     if (proc_renew && !nxt.renew_seen && in_take_i.ok) begin

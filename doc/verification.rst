@@ -416,8 +416,8 @@ The group points exist in both builds but can fire only in the large build.
      - The cross-connect masks a byte of a group on the transmit output because the slot map breaks the group
      - ``concat_split_map``, ``concat_split_forming``
    * - ``cp_msp_tracker_handover``
-     - A copy A VC-12 beat carries the ``ndf`` mark within 64 cycles of a renewed byte whose old source had
-       MSP SF, which is a pointer taken from a line tracker
+     - A copy A VC-12 beat carries the ``ndf`` mark within 64 cycles of a renewed byte whose new source is
+       a line, which is a pointer taken from a line tracker
      - ``msp_resume_los``, ``msp_resume_ms_ais``
    * - ``cp_sncp_holdoff_expired``
      - An E1 moves to copy B with a non-zero hold-off, at least the hold-off after its first evaluation with
@@ -714,7 +714,7 @@ runs side by side. Fifteen of the 16 runs passed, and ``concat_split_map`` faile
    * - ``cp_j2_crc_rejected``
      - 3
    * - ``cp_msp_tracker_handover``
-     - 189
+     - 189 (earlier definition)
    * - ``cp_msp_wtr_expired``
      - 1
    * - ``cp_msp_wtr_interrupted``
@@ -743,9 +743,10 @@ runs side by side. Fifteen of the 16 runs passed, and ``concat_split_map`` faile
      - 18
 
 The counts confirm the observers. ``cp_j2_crc_rejected`` fires exactly for the three messages with a spoiled
-CRC that ``j2_crc`` sends to the selected VC-12. ``cp_msp_tracker_handover`` fires 63 times per MSP switch on
-SF in the small build (once per TU-12), and a forced switch between healthy lines
-(``msp_mid_multiframe_in_phase``) leaves it at zero. ``cp_sncp_holdoff_expired``, ``cp_sncp_wtr_expired`` and
+CRC that ``j2_crc`` sends to the selected VC-12. ``cp_msp_tracker_handover`` was measured while it still required
+MSP SF on the old source, and then fired 63 times per MSP switch on SF in the small build (once per TU-12).
+It now counts every change to a line source, a forced switch between healthy lines
+(``msp_mid_multiframe_in_phase``) included, and has not been measured again. ``cp_sncp_holdoff_expired``, ``cp_sncp_wtr_expired`` and
 ``cp_sncp_wtr_interrupted`` each fire once for each of the four E1s that their case drives, and
 ``b2_during_ms_ais`` gives ``cp_b1_counted_ms_ais`` five hits, one for each frame in which it adds B1 errors
 during MS-AIS.

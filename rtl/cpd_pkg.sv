@@ -313,7 +313,6 @@ package cpd_pkg;
     logic  line;
     logic  east;
     slot_t slot;
-    logic  old_sf;
   } cpd_xc_from_t;
 
   // TU-12 pointer that a line tracker hands to a low-order lane after a change of source

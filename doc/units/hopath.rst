@@ -83,8 +83,7 @@ side-band fields.
    * - cross-connect
      - ``a_from_o``, ``b_from_o``
      - out
-     - Line (``line`` set, ``east``) and slot that the byte on ``a_o`` or ``b_o`` was taken from, and
-       ``old_sf``
+     - Line (``line`` set, ``east``) and slot that the byte on ``a_o`` or ``b_o`` was taken from
    * - cross-connect
      - ``msp_east_o``, ``msp_switch_o``
      - out
@@ -265,8 +264,7 @@ NDF (1001) with the new source's pointer, unless it is all ones (AU-AIS) or a co
 The first frame after reset counts as a change for every slot. Before that frame the outputs carry only
 positions. ``a_from_o`` and ``b_from_o`` name the input slot behind every byte of the drop copies, so that
 the low-order lanes can take the new source's TU-12 pointers from their line trackers after a change.
-``line`` is 0 for the add input and for unequipped slots. ``old_sf`` is set for the whole frame after a
-change when the slot's previous source was a line whose ``sf_i`` bit was set at that frame start.
+``line`` is 0 for the add input and for unequipped slots.
 
 Concatenated groups
 ~~~~~~~~~~~~~~~~~~~
@@ -400,8 +398,8 @@ The first two tests run in both builds with assertions on and start from random 
      - Every byte of all three outputs is compared with a model of the three input streams (different
        pointers per input) over 12 frames: identity map, reversed slot map (at N = 16 slot 15 to slot 0
        and back, in all three directions), unequipped output, AU-AIS and squelch in the side band, an
-       MSP-selected drop switching on west SF, NDF and renew on change, and reset in mid-frame. The line,
-       slot and ``old_sf`` flag on ``a_from_o`` and ``b_from_o`` are checked on every byte. A second
+       MSP-selected drop switching on west SF, NDF and renew on change, and reset in mid-frame. The line
+       and slot on ``a_from_o`` and ``b_from_o`` are checked on every byte. A second
        test runs 56 MSP steps (28 in the large build) (scripted and random SF, SD and commands, revertive and not, both working
        lines, a reset alone) against a model of the priority rules, checking the selection and the
        one-cycle switch pulse at every frame start.

@@ -705,19 +705,19 @@ module cpd_tb_top
                    (u_dut.u_vc4_xc.r1_byte[0].side.group == GROUP_16C &&
                     u_dut.xc_break_16c[0][u_dut.u_vc4_xc.r1_pos.slot])));
 
-  // TU-12 pointer taken from a line tracker in the first frame after an MSP switch on SF
-  logic renew_sf_seen = 1'b0;
-  logic [63:0] renew_sf_cycle = '0;
+  // TU-12 pointer taken from a line tracker after a change to a line source
+  logic renew_line_seen = 1'b0;
+  logic [63:0] renew_line_cycle = '0;
 
   always @(posedge tx_clk) begin
-    if (u_dut.xc_a_beat.side.renew && u_dut.xc_a_from.old_sf) begin
-      renew_sf_seen  <= 1'b1;
-      renew_sf_cycle <= cycle;
+    if (u_dut.xc_a_beat.side.renew && u_dut.xc_a_from.line) begin
+      renew_line_seen  <= 1'b1;
+      renew_line_cycle <= cycle;
     end
   end
 
   cp_msp_tracker_handover :
-  cover property (@(posedge tx_clk) renew_sf_seen && cycle - renew_sf_cycle < 64'd64 && u_dut.vc12_a.valid &&
+  cover property (@(posedge tx_clk) renew_line_seen && cycle - renew_line_cycle < 64'd64 && u_dut.vc12_a.valid &&
                   u_dut.vc12_a.ndf);
 
   // SNCP timers, followed per E1 from the selector output and the copy status it reads

@@ -83,9 +83,8 @@ class XcModel:
     def __init__(self):
         self.eff = None
         self.renew = None
-        self.old_sf = [[0] * N for _ in range(3)]
 
-    def frame_start(self, cfg, east, sf=0):
+    def frame_start(self, cfg, east):
         eff = []
         for out in ("tx", "a", "b"):
             row = []
@@ -98,18 +97,15 @@ class XcModel:
             eff.append(row)
         if self.eff is None:
             self.renew = [[1] * N for _ in range(3)]
-            self.old_sf = [[0] * N for _ in range(3)]
         else:
             self.renew = [[int(eff[o][j] != self.eff[o][j]) for j in range(N)] for o in range(3)]
-            failed = {XC_WEST: sf & 1, XC_EAST: (sf >> 1) & 1}
-            self.old_sf = [[failed.get(self.eff[o][j][0], 0) for j in range(N)] for o in range(3)]
         self.eff = eff
 
     def expect_from(self, o, j):
-        """Line, east, slot and old-copy SF flag of a drop byte, packed as the bench outputs them."""
+        """Line, east and slot of a drop byte, packed as the bench outputs them."""
         src, s = self.eff[o][j]
         line = int(src in (XC_WEST, XC_EAST))
-        return (line << (SLOT_W + 2)) | (int(src == XC_EAST) << (SLOT_W + 1)) | (s << 1) | self.old_sf[o][j]
+        return (line << (SLOT_W + 1)) | (int(src == XC_EAST) << SLOT_W) | s
 
     def expect(self, o, frame, fs, row, col, inputs):
         j = col % N
@@ -198,7 +194,7 @@ class Bench:
                 since_fs = 0
                 started = self.frame is not None
                 self.frame = d.frame.value.to_unsigned()
-                self.model.frame_start(self.cfg, int(d.msp_east.value), int(d.sf.value))
+                self.model.frame_start(self.cfg, int(d.msp_east.value))
                 if started:
                     frames += 1
                     if frames >= count:

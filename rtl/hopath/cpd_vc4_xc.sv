@@ -79,10 +79,6 @@ module cpd_vc4_xc
     return r;
   endfunction
 
-  function automatic logic in_sf(xc_in_e in, logic [1:0] sf);
-    return (in == IN_WEST && sf[0]) || (in == IN_EAST && sf[1]);
-  endfunction
-
   // column-group ping-pong buffers
   xc_byte_t                   buffer   [ INPUTS] [2] [N];
   logic                       wbank_q;
@@ -96,7 +92,6 @@ module cpd_vc4_xc
   xc_src_t                    src      [OUTPUTS] [N];
   xc_src_t                    src_next [OUTPUTS] [N];
   logic                       renew    [OUTPUTS] [N];
-  logic                       old_sf   [OUTPUTS] [N];
   logic                       live;
   logic                       first;
 
@@ -175,9 +170,8 @@ module cpd_vc4_xc
       first <= 1'b1;
       for (int o = 0; o < int'(OUTPUTS); o++) begin
         for (int s = 0; s < int'(N); s++) begin
-          src[o][s]    <= '{in: IN_UNEQ, slot: '0};
-          renew[o][s]  <= 1'b0;
-          old_sf[o][s] <= 1'b0;
+          src[o][s]   <= '{in: IN_UNEQ, slot: '0};
+          renew[o][s] <= 1'b0;
         end
       end
     end else if (rd.pos.fs) begin
@@ -185,9 +179,8 @@ module cpd_vc4_xc
       first <= 1'b0;
       for (int o = 0; o < int'(OUTPUTS); o++) begin
         for (int s = 0; s < int'(N); s++) begin
-          src[o][s]    <= src_next[o][s];
-          renew[o][s]  <= first || (src_next[o][s] != src[o][s]);
-          old_sf[o][s] <= in_sf(src[o][s].in, sf_i);
+          src[o][s]   <= src_next[o][s];
+          renew[o][s] <= first || (src_next[o][s] != src[o][s]);
         end
       end
     end
@@ -219,8 +212,7 @@ module cpd_vc4_xc
         r1_from[o] <= '{
             line: (e.in == IN_WEST) || (e.in == IN_EAST),
             east: (e.in == IN_EAST),
-            slot: e.slot,
-            old_sf: rd.pos.fs ? in_sf(src[o][rd.pos.slot].in, sf_i) : old_sf[o][rd.pos.slot]
+            slot: e.slot
         };
         r1_renew[o] <= rd.pos.fs ? (first || src_next[o][rd.pos.slot] != src[o][rd.pos.slot])
                                  : renew[o][rd.pos.slot];

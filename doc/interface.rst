@@ -282,7 +282,7 @@ drop copy slot's source to a line VC-4 by a new slot map is a hit in the same wa
   before the switch is sent after the all-ones, and the first bit sent after them comes later in the E1's
   source than the last bit sent before them, so a bit is skipped but never repeated.
 
-The hit lasts 5 frames (``MSP_HIT_FRAMES``) from the first byte of the moved VC-4 after the switch, which
+The hit lasts 5 frames from the first byte of the moved VC-4 after the switch, which
 the low-order lanes report as TU-AIS on all its positions. The desynchronizer counts every byte written
 before the end of the hit as sent and restarts from the bytes written after it. The third point therefore
 holds while the new line's copy of the E1 lags the old one by less than 1,280 UI (5 frames). A larger

@@ -102,13 +102,13 @@ module cpd_lo_rx
     end
   end
 
-  // A change of source to a line VC-4 (an MSP switch or a new map) is a hit on the whole slot. Its
-  // positions show TU-AIS from the first byte of the change until the fifth frame start after it, so the
-  // desynchronizer drops every byte written before the end and repeats nothing of a new copy that lags
-  // the old one by less than 5 frames.
+  // slot hit on a line source change
   logic [N-1:0][HIT_W-1:0] slot_hit_count;
   logic [N-1:0]            slot_hit;
   logic [N-1:0]            slot_down;
+  logic                    hit_load;
+
+  assign hit_load = !beat_q.soh && beat_q.side.renew && from_q.line && !init;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -119,7 +119,7 @@ module cpd_lo_rx
           if (slot_hit_count[s] != '0) slot_hit_count[s] <= slot_hit_count[s] - 1'b1;
         end
       end
-      if (!beat_q.soh && beat_q.side.renew && from_q.line && !init) begin
+      if (hit_load) begin
         slot_hit_count[beat_q.pos.slot] <= HIT_W'(HIT_FRAMES);
       end
     end
@@ -182,10 +182,7 @@ module cpd_lo_rx
   logic               tu_fs;
   logic               proc_fs;
   tpos_t              tu_src_pos;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // old_sf is not needed, every change to a line takes the tracker's pointer
   cpd_xc_from_t       tu_from;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic               proc_line;
   logic               proc_east;
 
@@ -575,6 +572,40 @@ module cpd_lo_rx
   end
 
 `ifndef SYNTHESIS
+  // frame starts since the last hit load, counted up
+  localparam int unsigned HIT_SEEN_W = $clog2(HIT_FRAMES + 1);
+
+  logic [N-1:0]                 hit_armed;
+  logic [N-1:0][HIT_SEEN_W-1:0] hit_frames_seen;
+  logic [N-1:0]                 hit_expected;
+  logic                         sts_hit;
+  logic                         pub_hit;
+
+  assign sts_hit = slot_hit[slot_of(sts_addr_i)];
+  assign pub_hit = slot_hit[slot_of(pub_addr_i)];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hit_armed       <= '0;
+      hit_frames_seen <= '0;
+    end else begin
+      for (int s = 0; s < int'(N); s++) begin
+        if (hit_load && int'(beat_q.pos.slot) == s) begin
+          hit_armed[s]       <= 1'b1;
+          hit_frames_seen[s] <= '0;
+        end else if (beat_q.pos.fs && hit_frames_seen[s] != HIT_SEEN_W'(HIT_FRAMES)) begin
+          hit_frames_seen[s] <= hit_frames_seen[s] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < int'(N); s++) begin
+      hit_expected[s] = hit_armed[s] && (hit_frames_seen[s] != HIT_SEEN_W'(HIT_FRAMES));
+    end
+  end
+
   a_rsp_pulse :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) reg_rsp_o.ready |=> !reg_rsp_o.ready);
   a_err_with_ready :
@@ -587,9 +618,12 @@ module cpd_lo_rx
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) !(exp_re && copy_rd));
   a_busy_on_commit :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) commit_i |-> commit_busy_o);
-  a_hit_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
-    slot_hit_count[beat_q.pos.slot] <= HIT_W'(HIT_FRAMES));
+  a_hit_reported :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) !init && sts_hit |=> sts_o.ais);
+  a_hit_published :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) !init && pub_hit |=> pub_o.rdi);
+  a_hit_length :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) slot_hit == hit_expected);
   a_shadow_one_user :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) !(copy_wr && host_exp_en));
 `endif

@@ -72,8 +72,8 @@ module cpd_lo_track
     dec_ptr_byte = dec_tu_col && beat_i.side.mf_valid && (dec_idx == IDX_V1 || dec_idx == IDX_V2);
   end
 
-  // per-slot AIS and its generation count, as the lane keeps them, and a loss of the multiframe phase also
-  // withdraws every entry of the slot, because a V1 or V2 may have gone by unseen
+  // per-slot AIS and generation count, which unlike the lane's also steps on a loss of the multiframe
+  // phase, because a V1 or V2 may have gone by unseen
   logic [N-1:0] slot_mf;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -342,7 +342,7 @@ brought to its first release.
      - High
      - A J1 before the end of the previous VC-4 clears the multiframe phase until H4 is back in sequence. A
        position that lost the phase holds its pointer and reports TU-AIS until the next pointer word decides,
-       and only an NDF restarts the adjustment spacing
+       only an NDF restarts the adjustment spacing, and the pointer words lost with the phase count toward it
      - Unit test ``test_lo_rx.py``, top-level ``pointer_events`` and ``pointer_events_tu_close`` (both builds),
        ``pointer_events_tu_sweep`` and ``pointer_events_tu_sweep_east``
    * - C10

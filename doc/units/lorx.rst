@@ -104,9 +104,9 @@ multiframe. A V2 with no V1 before it (after reset or a source change) is ignore
      - NORM state, NDF within one bit of 0110, SS = 10, at least three pointers since the last NDF,
        increment or decrement, and three or more I bits (increment) or D bits (decrement) inverted against
        the active pointer while the other set has fewer than three inverted. A pointer taken without an
-       NDF (three equal new pointers or fast acquisition of a normal pointer) counts as three pointers
-       old, because an upstream that sent it made no adjustment in those multiframes. Pointer words lost
-       with the multiframe phase count as pointers (see below).
+       NDF (three equal new pointers, or fast acquisition of a normal pointer after a source change)
+       counts as three pointers old, because an upstream that sent it made no adjustment in those
+       multiframes. Pointer words lost with the multiframe phase count as pointers (see below).
    * - Normal pointer
      - NORM state, NDF within one bit of 0110, SS = 10 and p equal to the active pointer
    * - New pointer
@@ -210,7 +210,7 @@ its pointer, stops issuing beats, reports TU-AIS and arms fast acquisition, as a
 next V1/V2 pair decides:
 
 * an NDF, or a normal pointer with SS = 10 and p below 140, gives NORM at that pointer with the ``ndf``
-  mark;
+  mark, and the normal pointer counts as one more pointer since the last adjustment;
 * an increment or decrement against the held pointer is applied as usual, and beats resume after V2 with
   the ``ndf`` mark;
 * any other word leaves the position waiting for a matching pointer, an NDF or three equal pointers.
@@ -406,8 +406,8 @@ delivered exactly once and in order.
        REI, RDI, RFI, K4 enhanced RDI, UNEQ, PLM, a foreign J2 trace against committed expected traces, a
        held write after a commit that must not go live, excessive and degraded BIP-2, squelch, two frames
        without a multiframe phase that hide a decrement's V1 and V2, with an increment and a decrement as the
-       first pointer words after them and a word with three I bits inverted that follows an increment two
-       multiframes earlier and must be refused, AU-AIS followed by a source change with ``renew``, a relabelled
+       first pointer words after them, and a word with three I bits inverted that must be refused two and
+       three multiframes after an increment (the second after a normal pointer), AU-AIS followed by a source change with ``renew``, a relabelled
        source with equal pointers, and a reset in mid-traffic with a host access in the first cycle after it
    * - ``test_lo_rx_n16``
      - 20 frames at ``N = 16`` with different AU-4 offsets, TU multiframe phases and pointers per slot. At

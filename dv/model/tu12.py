@@ -309,14 +309,20 @@ class RefTu:
         self.last_idx = 0
         self.j2_idx = 0
 
-    def _enter_norm(self, value, ndf):
-        # only an NDF restarts the spacing of adjustments
+    def _enter_norm(self, value, ndf, lost=False):
+        # only an NDF restarts the spacing of adjustments, and after a loss of the multiframe phase a
+        # normal pointer counts as one more pointer
         self.state = self.NORM
         self.ptr = value
         self.mark_ndf = True
         self.hold = False
         self.inv_count = self.ais_count = self.new_count = 0
-        self.age = 0 if ndf else 3
+        if ndf:
+            self.age = 0
+        elif lost:
+            self.age = min(self.age + 1, 3)
+        else:
+            self.age = 3
         self.just = None
 
     def _pointer(self, v1, v2):
@@ -337,7 +343,7 @@ class RefTu:
                 self.hold = False
             return
         if ss_ok and in_range and (enabled or (fast and normal)):
-            self._enter_norm(value, enabled)
+            self._enter_norm(value, enabled, lost)
             return
         diff = value ^ self.ptr
         i_inv = bin(diff & I_MASK).count("1") >= 3

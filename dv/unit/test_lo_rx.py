@@ -35,8 +35,8 @@ READ_LAG = 5
 def scenario(n):
     """Frame numbers of the timeline, shared by the stream builder and the cocotb driver."""
     if n == 1:
-        return {"frames": 340, "squelch": (240, 244), "mf_lost": (260, 262), "au_ais": (270, 274), "renew": 274,
-                "relabel": 300, "reset": 320 * 2430 + 2430 // 2, "reads": [66, 120, 236, 242, 290, 312, 330]}
+        return {"frames": 340, "squelch": (240, 244), "mf_lost": (260, 262), "au_ais": (271, 274), "renew": 274,
+                "relabel": 300, "reset": 320 * 2430 + 2430 // 2, "reads": [66, 120, 236, 242, 272, 290, 312, 330]}
     return {"frames": 20, "squelch": None, "mf_lost": None, "au_ais": None, "renew": 13, "relabel": 13,
             "reset": None, "reads": [6, 19]}
 
@@ -121,12 +121,16 @@ def build_stream(n, seed):
         # an increment at 64 and a word with I bits 9, 7 and 5 inverted at 66, which is too soon after it
         # although the pointer word of 65 was never seen
         a[34].events.update({64: "inc", 66: ("err", 0b1010100000)})
+        # the same word at 67, after a normal pointer that the loss made the first pointer word
+        a[35].events.update({64: "inc", 67: ("err", 0b1010100000)})
         # from acquisition to the squelch, and after the relabelled source took over
         notes["truth"] = {p: [(0, 235 * FRAME)] for p in list(range(10)) + [11, 21, 22, 23, 28]}
         notes["truth"][10] = [(0, 11 * 4 * FRAME)]
         for p in (30, 32, 33):
             notes["truth"][p] = [(262 * FRAME, 270 * FRAME)]
-        notes["truth"][34] = [(0, 235 * FRAME), (262 * FRAME, 270 * FRAME)]
+        for p in (34, 35):
+            notes["truth"][p] = [(0, 235 * FRAME), (262 * FRAME, 271 * FRAME)]
+            notes.setdefault("loss_ptr", {})[p] = (a[p].ptr + 1) % 140
         for p in range(63):
             notes["truth"].setdefault(p, []).append((300 * FRAME, 320 * FRAME))
     else:
@@ -475,6 +479,8 @@ def scenario_checks(builder, notes, log, capture):
     for p in range(0, 63, 9):
         assert (at(p, 0, 242) >> 7) & 1, "squelch did not show TU-AIS"
     assert all((at(p, 0, 290) >> 16) & 3 == 0 for p in range(63)), "lane not back in NORM after the source change"
+    for p, ptr in notes["loss_ptr"].items():
+        assert at(p, 0, 272) >> 24 == ptr, f"position {p}: a word too soon after an increment moved the pointer"
     assert log["changes"] > 0
 
     # the selected VC-12's J2 is accepted only after three whole messages

@@ -350,8 +350,9 @@ module cpd_lo_ptr
                 nxt.ais_count = nxt.ais_count + 1'b1;
               end
             end else if (ptr_valid && (ptr_ndf_enable || (nxt.fast && ptr_ndf_normal))) begin
-              // only an NDF restarts the spacing of adjustments, a normal pointer taken at once may be
-              // followed by one in the next multiframe
+              // only an NDF restarts the spacing of adjustments, a normal pointer taken at once after a
+              // source change may be followed by one in the next multiframe, and after a loss of the
+              // multiframe phase it counts as one more pointer
               nxt.state     = TU_NORM;
               nxt.ptr       = tu_ptr_t'(ptr_value);
               nxt.mark_ndf  = 1'b1;
@@ -359,7 +360,9 @@ module cpd_lo_ptr
               nxt.inv_count = '0;
               nxt.ais_count = '0;
               nxt.new_count = '0;
-              nxt.age       = ptr_ndf_enable ? '0 : 2'(ADJ_SPACING);
+              if (ptr_ndf_enable) nxt.age = '0;
+              else if (!nxt.lost) nxt.age = 2'(ADJ_SPACING);
+              else if (nxt.age != 2'(ADJ_SPACING)) nxt.age = nxt.age + 1'b1;
             end else if (nxt.state == TU_NORM && ptr_ndf_normal && cur.v1[3:2] == 2'b10 &&
                          nxt.age == 2'(ADJ_SPACING) && ptr_i_inv != ptr_d_inv) begin
               nxt.just      = ptr_i_inv ? JUST_INC : JUST_DEC;

@@ -216,9 +216,9 @@ next V1/V2 pair decides:
 * any other word leaves the position waiting for a matching pointer, an NDF or three equal pointers.
 
 The pointer words that the gap hid still count toward the spacing of adjustments, because their multiframes
-went by upstream. Each position keeps the index of its last byte, and at its first byte after the gap it adds
-the number of V2 bytes that will have gone unevaluated to its count of pointers since the last adjustment
-(saturating at three):
+went by upstream. Each position keeps the index of its last byte. At its first byte after the gap it adds
+one to its count of pointers since the last adjustment (saturating at three) for each pointer word that the
+gap kept it from evaluating:
 
 * one when the last byte came before V2 (index below 36), because the V1 held from before the gap is
   dropped;
@@ -407,8 +407,9 @@ delivered exactly once and in order.
        held write after a commit that must not go live, excessive and degraded BIP-2, squelch, two frames
        without a multiframe phase that hide a decrement's V1 and V2, with an increment and a decrement as the
        first pointer words after them, and a word with three I bits inverted that must be refused two and
-       three multiframes after an increment (the second after a normal pointer), AU-AIS followed by a source change with ``renew``, a relabelled
-       source with equal pointers, and a reset in mid-traffic with a host access in the first cycle after it
+       three multiframes after an increment (the second after a normal pointer), AU-AIS followed by a source
+       change with ``renew``, a relabelled source with equal pointers, and a reset in mid-traffic with a
+       host access in the first cycle after it
    * - ``test_lo_rx_n16``
      - 20 frames at ``N = 16`` with different AU-4 offsets, TU multiframe phases and pointers per slot. At
        frame 13 the even slots change to a source with other pointers under ``renew`` while the odd slots

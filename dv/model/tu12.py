@@ -120,6 +120,8 @@ class Tu12Tx:
             value = p ^ D_MASK
         elif event == "inv":
             ss = 0b00
+        elif isinstance(event, tuple) and event[0] == "err":
+            value = p ^ event[1]
         elif isinstance(event, tuple):
             kind, jump = event
             value = jump
@@ -304,16 +306,23 @@ class RefTu:
         self.renew_prev = False
         self.gen = 0
         self.sync = 0
+        self.last_idx = 0
         self.j2_idx = 0
 
-    def _enter_norm(self, value, ndf):
-        # only an NDF restarts the spacing of adjustments
+    def _enter_norm(self, value, ndf, lost=False):
+        # only an NDF restarts the spacing of adjustments, and after a loss of the multiframe phase a
+        # normal pointer counts as one more pointer
         self.state = self.NORM
         self.ptr = value
         self.mark_ndf = True
         self.hold = False
         self.inv_count = self.ais_count = self.new_count = 0
-        self.age = 0 if ndf else 3
+        if ndf:
+            self.age = 0
+        elif lost:
+            self.age = min(self.age + 1, 3)
+        else:
+            self.age = 3
         self.just = None
 
     def _pointer(self, v1, v2):
@@ -334,7 +343,7 @@ class RefTu:
                 self.hold = False
             return
         if ss_ok and in_range and (enabled or (fast and normal)):
-            self._enter_norm(value, enabled)
+            self._enter_norm(value, enabled, lost)
             return
         diff = value ^ self.ptr
         i_inv = bin(diff & I_MASK).count("1") >= 3
@@ -390,8 +399,13 @@ class RefTu:
             self.just = None
             self.mark_inc = False
             self.new_count = 0
-            self.age = 3
+            # the pointer words of the multiframes that went by count toward the spacing of adjustments,
+            # taking the gap as less than one multiframe
+            wrapped = idx <= self.last_idx
+            words = int(wrapped and idx != 0) + int(self.last_idx < 36)
+            self.age = min(self.age + words, 3)
         self.sync = sync
+        self.last_idx = idx
         if renew and not self.renew_prev:
             self.fast = True
             self.lost = False

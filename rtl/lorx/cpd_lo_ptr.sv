@@ -83,6 +83,7 @@ module cpd_lo_ptr
     logic [2:0] inv_count;
     logic [1:0] ais_count;
     logic [1:0] age;
+    logic [7:0] last_idx;
     byte_t      v1;
     logic       v1_seen;
     just_e      just;
@@ -227,6 +228,18 @@ module cpd_lo_ptr
     ptr_d_inv      = $countones(ptr_diff & D_BITS) >= 3;
   end
 
+  // pointer words that a loss of the multiframe phase hid from this position, counted from the last
+  // byte seen before the gap, which is assumed to be less than a multiframe back
+  logic       lost_wrap;
+  logic [1:0] lost_words;
+  logic [2:0] lost_age;
+
+  always_comb begin
+    lost_wrap  = (proc_idx <= cur.last_idx);
+    lost_words = 2'(lost_wrap && proc_idx != IDX_V1) + 2'(cur.last_idx < IDX_V2);
+    lost_age   = 3'(cur.age) + 3'(lost_words);
+  end
+
   // next entry
   tu_entry_t       nxt;
   logic            emit;
@@ -275,9 +288,10 @@ module cpd_lo_ptr
       nxt.just      = JUST_NONE;
       nxt.mark_inc  = 1'b0;
       nxt.new_count = '0;
-      nxt.age       = 2'(ADJ_SPACING);
+      nxt.age       = (lost_age > 3'(ADJ_SPACING)) ? 2'(ADJ_SPACING) : 2'(lost_age);
     end
-    nxt.sync = proc_sync;
+    nxt.sync     = proc_sync;
+    nxt.last_idx = proc_idx;
 
     // first byte after a source change, the new line's pointer is taken at once
     if (proc_renew && !nxt.renew_seen && in_take_i.ok) begin
@@ -336,8 +350,9 @@ module cpd_lo_ptr
                 nxt.ais_count = nxt.ais_count + 1'b1;
               end
             end else if (ptr_valid && (ptr_ndf_enable || (nxt.fast && ptr_ndf_normal))) begin
-              // only an NDF restarts the spacing of adjustments, a normal pointer taken at once may be
-              // followed by one in the next multiframe
+              // only an NDF restarts the spacing of adjustments, a normal pointer taken at once after a
+              // source change may be followed by one in the next multiframe, and after a loss of the
+              // multiframe phase it counts as one more pointer
               nxt.state     = TU_NORM;
               nxt.ptr       = tu_ptr_t'(ptr_value);
               nxt.mark_ndf  = 1'b1;
@@ -345,7 +360,9 @@ module cpd_lo_ptr
               nxt.inv_count = '0;
               nxt.ais_count = '0;
               nxt.new_count = '0;
-              nxt.age       = ptr_ndf_enable ? '0 : 2'(ADJ_SPACING);
+              if (ptr_ndf_enable) nxt.age = '0;
+              else if (!nxt.lost) nxt.age = 2'(ADJ_SPACING);
+              else if (nxt.age != 2'(ADJ_SPACING)) nxt.age = nxt.age + 1'b1;
             end else if (nxt.state == TU_NORM && ptr_ndf_normal && cur.v1[3:2] == 2'b10 &&
                          nxt.age == 2'(ADJ_SPACING) && ptr_i_inv != ptr_d_inv) begin
               nxt.just      = ptr_i_inv ? JUST_INC : JUST_DEC;

@@ -72,6 +72,7 @@ formal:
 	@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(addprefix formal-,$(FORMAL_TASKS))
 
 formal-%:
+	@mkdir -p build/formal
 	@job=$*; name=$${job%.*}; task=$${job##*.}; log=build/formal/$${name}_$$task.log; start=$$(date +%s); \
 	if (cd syn/formal && sby -f --prefix ../../build/formal/$$name $$name.sby $${task/#all/}) > $$log 2>&1; \
 	then result=passed; else result=FAILED; fi; \

@@ -127,6 +127,30 @@ module cpd_fv_hopp_store
       .slip_o     (slip)
   );
 
+`ifdef VERILATOR
+  // The first evaluation of a random start can see a clock edge on state that was never reset, so the
+  // units' own checks wait until each side's reset has been seen at two of its clock edges.
+  logic [1:0] rx_por_edges = '0;
+  logic [1:0] tx_por_edges = '0;
+  logic       unit_checks_on = 1'b0;
+
+  always @(posedge rx_clk) if (!rx_rst_n && rx_por_edges != 2'd2) rx_por_edges <= rx_por_edges + 1'b1;
+  always @(posedge tx_clk) if (!tx_rst_n && tx_por_edges != 2'd2) tx_por_edges <= tx_por_edges + 1'b1;
+
+  initial begin
+    $assertoff(0, u_rx);
+    $assertoff(0, u_tx);
+  end
+
+  always @(posedge tx_clk) begin
+    if (!unit_checks_on && rx_por_edges == 2'd2 && tx_por_edges == 2'd2) begin
+      $asserton(0, u_rx);
+      $asserton(0, u_tx);
+      unit_checks_on <= 1'b1;
+    end
+  end
+`endif
+
   // marks of the written words
   logic  write;
   mark_e write_mark;

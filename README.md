@@ -145,25 +145,23 @@ waived as equivalent in `dv/mutants/waived.tsv`, with no open survivor. `make fo
 
 ### Implementation
 
-`make synth` on the large build (N = 16) at commit 0109eed gives the figures below. Its RTL differs from this
-release in an assertion of the pointer processor, in the split of the desynchronizer's egress into two
-modules and in the removal of the destuffers' forwarding, which only takes logic off their paths. The netlist
-has no wire load and its reset nets are unbuffered, so only data pins are timed and the slack is an estimate
-of logic depth.
+`make synth` on the large build (N = 16) at commit 4d71596 gives the figures below. Its RTL is that of this
+commit's tree apart from one harness file. The netlist has no wire load and its reset nets are unbuffered, so
+only data pins are timed and the slack is an estimate of logic depth.
 
 | Item | Figure |
 |---|---|
-| Cells | 325,707, of which 540 are RAM tiles |
-| Area | 316,620 um2, most of it the tiles |
-| Setup WNS at WC (slow) | `rx_w_clk` +1,803.3 ps, `rx_e_clk` +1,814.2 ps, `tx_clk` +563.1 ps, TNS 0 on every clock |
-| Setup WNS at BC (fast) | `rx_w_clk` and `rx_e_clk` +1,913.4 ps, `tx_clk` +1,295.9 ps, TNS 0 |
+| Cells | 324,137, of which 540 are RAM tiles |
+| Area | 316,572 um2, most of it the tiles |
+| Setup WNS at WC (slow) | `rx_w_clk` +1,893.8 ps, `rx_e_clk` +1,850.5 ps, `tx_clk` +712.4 ps, TNS 0 on every clock |
+| Setup WNS at BC (fast) | `rx_w_clk` and `rx_e_clk` +1,913.4 ps, `tx_clk` +1,343.8 ps, TNS 0 |
 | Hold WNS | +25.3 ps at WC and +6.6 ps at BC, no failing endpoint |
 | Clock crossings | +1,598.0 ps at WC and +1,775.7 ps at BC against their one-period bounds |
 
-The worst `tx_clk` paths run from the low-order monitors' state RAM to their host write registers. The
-destuffers write their state back from a register one cycle after the read, without forwarding because a
-position never returns within two cycles, and the counter RAM tiles are driven from registers only. The
-paths and the margins of the earlier run are in `syn/README.rst`.
+The worst `tx_clk` paths run from the APB address to the host's commit counter and DCC FIFO pointers, then
+from a low-order monitor's state RAM to its host write registers. The destuffers write their state back from
+a register one cycle after the read, without forwarding because a position never returns within two cycles,
+and the counter RAM tiles are driven from registers only. The paths are in `syn/README.rst`.
 
 The RAM wrappers place every array above 4,096 bits in ASAP7 tiles through one shared tile grid
 (`fakeregfile_64x64` and `fakeregfile_128x64` for the one-read one-write RAMs, including the pointer
@@ -173,18 +171,26 @@ tiles is in `syn/README.rst`. The tests run on the project's own simulation mode
 
 The small build synthesizes to about 384,000 cells, because its many arrays of 4,096 bits or less are flops,
 so `make pnr` lays out one unit at a time. Every unit up to `cpd_vc12_xc` (32,133 cells alone) is under
-40,000 cells, while `cpd_host`, `cpd_mapper` and `cpd_lo_rx` are above. Three units have been taken through the
-whole flow at the 311.04 MHz clocks with `make pnr PNR_UNIT=<unit>`, each with every net routed and no router
-DRC violation:
+40,000 cells. `cpd_host`, `cpd_mapper` and `cpd_lo_rx` are above it, so their layout builds set
+`PNR_TILE_BITS=1024`, which places every array above 1,024 bits in tiles and brings them to 29,393, 13,915
+and 23,146 cells in the flow's synthesis step (`syn/README.rst`). The units below have been taken through the
+whole flow at the 311.04 MHz clocks with `make pnr PNR_UNIT=<unit>`, each with every net routed, no router
+DRC violation and no negative setup or hold slack at WC and BC. Each slack is the worst over the unit's clocks.
 
 | Unit | Commit | Cells with fill and taps | Area | Setup WNS WC / BC | Hold WNS WC / BC |
 |---|---|---|---|---|---|
+| `cpd_tx_soh` | fbe167d | 6,752 | 821 um2 | +540.2 / +595.8 ps | +4.7 / +14.5 ps |
+| `cpd_rx_framer` | fbe167d | 30,975 | 4,495 um2 | +1,174.3 / +1,555.1 ps | +41.3 / +19.4 ps |
+| `cpd_rx_soh` | 58bb3ad | 40,742 | 6,026 um2 | +941.5 / +1,484.6 ps | +30.2 / +24.3 ps |
+| `cpd_ho_pohmon` | 58bb3ad | 30,480 | 4,641 um2 | +415.0 / +539.2 ps | +47.4 / +22.6 ps |
 | `cpd_hopp` | 6939a7e | 21,136 | 3,187 um2 | +866.4 / +1,458.0 ps | +12.1 / +14.0 ps |
 | `cpd_ho_pohgen` | f6ff7c5 | 19,732 | 3,100 um2 | +223.9 / +449.6 ps | +42.7 / +25.3 ps |
-| `cpd_tx_soh` | f6ff7c5 | 6,625 | 811 um2 | +532.4 / +591.8 ps | +5.1 / +14.6 ps |
 
-The worst paths of `cpd_ho_pohgen` and `cpd_tx_soh` run from an input port straight to an output port, and
-continue into other units in the block, so only a layout of the block can time them in full.
+The RTL of `cpd_tx_soh`, `cpd_rx_framer` and `cpd_rx_soh` is unchanged since their layouts. The
+`cpd_ho_pohmon`, `cpd_hopp` and `cpd_ho_pohgen` layouts predate their current RTL (the multiframe phase
+cleared after a VC-4 cut short by an NDF, the group marks of the side band, and the discard flag of the
+elastic store). The worst paths of `cpd_ho_pohgen` and `cpd_tx_soh` run from an input port straight to an
+output port, and continue into other units in the block, so only a layout of the block can time them in full.
 
 `make gates` with `GATES_UNITS` runs a top-level case of the small build with routed unit netlists in place of
 their RTL. With the routed `cpd_hopp` and `cpd_ho_pohgen`, on the RTL of commit f6ff7c5, `add_path` and `loop`

@@ -222,7 +222,7 @@ built, or a weakness found by a test, a review or reasoning.
 | Reset | B1 and B2 of the first two frames after a transmit reset are sent as zero by rule, so a receiver counts B1 and B2 errors in the second frame. The gate-level X check has not been repeated since. |
 | Tests | A full `.ci/run` took 35.3 minutes on 8 cores, against the 30 minutes CI aims at. `second_counters` must run past an 8,000-frame boundary at STM-1 and took about 29 minutes of a CI run with coverage, all of it in the simulated design, so it sets a floor under the CI time. With `JOBS=2` the CI run is estimated from the measured CPU profile at 100 to 119 minutes, against 100, and has not been measured. The `hopp` and `lo_rx` unit benches read signals inside the design, so their harnesses keep every signal public, which slows them. |
 | Timing | Every synthesis margin is before placement and without wire load. The registered row number of each tile grid drives the read multiplexer of every data bit through a chain of 13 to 17 buffers on the worst paths. The RAM wrappers' address checks start at the second clock edge, so an out-of-range access on the first edge after reset is not caught. |
-| Implementation | Only `cpd_hopp`, `cpd_ho_pohgen` and `cpd_tx_soh` have been laid out (`make pnr`), and the `cpd_hopp` and `cpd_tx_soh` layouts predate their current RTL. `cpd_vc4_xc`, `cpd_cfg_cdc`, `cpd_rx_framer`, `cpd_ho_pohmon`, `cpd_rx_soh`, `cpd_desync` and `cpd_vc12_xc` are under 40,000 cells but not yet laid out, and `cpd_host`, `cpd_mapper` and `cpd_lo_rx` are above it. The full design is only synthesized. The top-level test on the whole synthesized netlist has not run (its Verilator build was unfinished after 57 minutes), and only routed unit netlists have run a top-level case. The Icarus X check cannot take a routed unit inside the RTL, because Icarus cannot parse the RTL's concurrent assertions. |
+| Implementation | Laid out on their current RTL: `cpd_tx_soh`, `cpd_rx_framer` and `cpd_rx_soh`. The layouts of `cpd_hopp`, `cpd_ho_pohgen` and `cpd_ho_pohmon` predate their current RTL, and `cpd_vc4_xc`, `cpd_cfg_cdc`, `cpd_desync`, `cpd_vc12_xc`, `cpd_host`, `cpd_mapper` and `cpd_lo_rx` have not been laid out (the last three with `PNR_TILE_BITS=1024`). The full design is only synthesized. The top-level test on the whole synthesized netlist has not run (its Verilator build was unfinished after 57 minutes), and only routed unit netlists have run a top-level case. The Icarus X check cannot take a routed unit inside the RTL, because Icarus cannot parse the RTL's concurrent assertions. |
 | Formal | The elastic-store proof rests on about 40 helper invariants, with the line status inputs free, the receive reset only at the start, N = 1 and no concatenated slots, and it does not show that the right bytes carry the discard flag. Its failing mutants fail in the induction step, so they give no trace, and its cover task reaches only shallow states (the simulation counts show the checks fire). At a clock ratio of 1.5 the overrun limit leaves one word of margin. |
-| Release | Release 1.0 is not tagged, because the split-map frame that lets a group's members through (`concat_split_map`) and the MSP command switch at 8.11 frames remain open. |
+| Release | Release 1.0 is not tagged. The three expected failures that held it (the split-map frame, the MSP command switch and the TU-12 adjustments after an AU-4 NDF) are fixed and no case is an expected failure, but a release also needs every unit laid out on its current RTL and the top-level test on the synthesized netlist, and neither is done. |
 | Not built | VC-3, virtual concatenation, tandem connection monitoring, STM-64 and E1 retiming, all of them later work. |

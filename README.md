@@ -193,7 +193,7 @@ elastic store). The worst paths of `cpd_ho_pohgen` and `cpd_tx_soh` run from an 
 output port, and continue into other units in the block, so only a layout of the block can time them in full.
 
 `make gates` with `GATES_UNITS` runs a top-level case of the small build with routed unit netlists in place of
-their RTL. With the routed `cpd_hopp` and `cpd_ho_pohgen`, on the RTL of commit f6ff7c5, `add_path` and `loop`
+their RTL. With the routed `cpd_tx_soh`, `cpd_rx_framer` and `cpd_rx_soh` together inside the RTL of commit c34f1f3, `loop` delivered all 63 E1s in order with the RTL's figures, and `error_counts` matched the model's B1, B2, B3, M1, G1 REI and V5 BIP-2 counts. With the routed `cpd_hopp` and `cpd_ho_pohgen`, on the RTL of commit f6ff7c5, `add_path` and `loop`
 passed, and `loop` delivered all 63 E1s in order. The routed `cpd_ho_pohgen` alone passed both cases on later
 RTL. These runs use the project's own Verilog models of the set/reset flop `DFFASRHQNx1` and of `DFFHQx4`,
 because Verilator 5.052 moves data through two stages of the platform's table model in one clock

@@ -170,12 +170,12 @@ tables), and the flow's limit on other memories is its default 4,096 bits. The t
 tiles is in `syn/README.rst`. The tests run on the project's own simulation models of these tiles.
 
 The small build synthesizes to about 384,000 cells, because its many arrays of 4,096 bits or less are flops,
-so `make pnr` lays out one unit at a time. Every unit up to `cpd_vc12_xc` (32,133 cells alone) is under
-40,000 cells. `cpd_host`, `cpd_mapper` and `cpd_lo_rx` are above it, so their layout builds set
-`PNR_TILE_BITS=1024`, which places every array above 1,024 bits in tiles and brings them to 29,393, 13,915
-and 23,146 cells in the flow's synthesis step (`syn/README.rst`). The units below have been taken through the
-whole flow at the 311.04 MHz clocks with `make pnr PNR_UNIT=<unit>`, each with every net routed, no router
-DRC violation and no negative setup or hold slack at WC and BC. Each slack is the worst over the unit's clocks.
+so `make pnr` lays out one unit at a time. Every unit up to `cpd_vc12_xc` (32,133 cells alone) is under 40,000
+cells. `cpd_host`, `cpd_mapper` and `cpd_lo_rx` are above it, so their layout builds set `PNR_TILE_BITS=1024`,
+which places every array above 1,024 bits in tiles and brings them to 29,393, 13,915 and 23,146 cells in the
+flow's synthesis step (`syn/README.rst`). The units below have been taken through the whole flow at the 311.04
+MHz clocks with `make pnr PNR_UNIT=<unit>`, each with every net routed, no router DRC violation and no
+negative setup or hold slack at WC and BC. Each slack is the worst over the unit's clocks.
 
 | Unit | Commit | Cells with fill and taps | Area | Setup WNS WC / BC | Hold WNS WC / BC |
 |---|---|---|---|---|---|
@@ -193,14 +193,16 @@ elastic store). The worst paths of `cpd_ho_pohgen` and `cpd_tx_soh` run from an 
 output port, and continue into other units in the block, so only a layout of the block can time them in full.
 
 `make gates` with `GATES_UNITS` runs a top-level case of the small build with routed unit netlists in place of
-their RTL. With the routed `cpd_tx_soh`, `cpd_rx_framer` and `cpd_rx_soh` together inside the RTL of commit c34f1f3, `loop` delivered all 63 E1s in order with the RTL's figures, and `error_counts` matched the model's B1, B2, B3, M1, G1 REI and V5 BIP-2 counts. With the routed `cpd_hopp` and `cpd_ho_pohgen`, on the RTL of commit f6ff7c5, `add_path` and `loop`
-passed, and `loop` delivered all 63 E1s in order. The routed `cpd_ho_pohgen` alone passed both cases on later
-RTL. These runs use the project's own Verilog models of the set/reset flop `DFFASRHQNx1` and of `DFFHQx4`,
-because Verilator 5.052 moves data through two stages of the platform's table model in one clock
-(`dv/gates/README.rst`). `make gates` also started the whole small-build netlist (383,792 cells, an earlier
-commit) from unknown state in Icarus: every control output was known in every cycle of the 3,600 transmit
-cycles after reset, and the ID register read correctly in the first cycle after the transmit reset ended and
-at the end.
+their RTL. With the routed `cpd_tx_soh`, `cpd_rx_framer` and `cpd_rx_soh` together inside the RTL of commit
+c34f1f3, `loop` delivered all 63 E1s in order with the RTL's figures, and `error_counts` matched the model's
+B1, B2, B3, M1, G1 REI and V5 BIP-2 counts. With the routed `cpd_hopp` and `cpd_ho_pohgen`, on the RTL of
+commit f6ff7c5, `add_path` and `loop` passed, and `loop` delivered all 63 E1s in order. The routed
+`cpd_ho_pohgen` alone passed both cases on later RTL. These runs use the project's own Verilog models of the
+set/reset flop `DFFASRHQNx1` and of `DFFHQx4`, because Verilator 5.052 moves data through two stages of the
+platform's table model in one clock (`dv/gates/README.rst`). `make gates` also started the whole small-build
+netlist (383,792 cells, an earlier commit) from unknown state in Icarus: every control output was known in
+every cycle of the 3,600 transmit cycles after reset, and the ID register read correctly in the first cycle
+after the transmit reset ended and at the end.
 
 
 ## Known issues

@@ -57,7 +57,8 @@ coverage-report:
 mutants:
 	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) $(MUTANT_ARGS)
 
-# Each task of every .sby file runs alone, FORMAL_JOBS at a time. sby exits non-zero on a failed, undecided
+# Each task of every .sby file runs alone, FORMAL_JOBS at a time, in a folder of its own, because tasks of one
+# file that share a prefix also share sby's status database and can meet on it. sby exits non-zero on a failed, undecided
 # or timed-out task, and any such task fails the target.
 FORMAL_JOBS ?= $(JOBS)
 FORMAL_SBY := $(sort $(wildcard syn/formal/*.sby))
@@ -74,7 +75,7 @@ formal:
 formal-%:
 	@mkdir -p build/formal
 	@job=$*; name=$${job%.*}; task=$${job##*.}; log=build/formal/$${name}_$$task.log; start=$$(date +%s); \
-	if (cd syn/formal && sby -f --prefix ../../build/formal/$$name $$name.sby $${task/#all/}) > $$log 2>&1; \
+	if (cd syn/formal && sby -f --prefix ../../build/formal/$$task/$$name $$name.sby $${task/#all/}) > $$log 2>&1; \
 	then result=passed; else result=FAILED; fi; \
 	printf '%s\nformal: %s %s %s in %d s\n' \
 	  "$$(grep -E 'summary: engine_[0-9]+ \(.*\) returned|summary: +(failed|reached)|DONE' $$log | sed 's/^SBY [0-9:]* //')" \

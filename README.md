@@ -222,7 +222,7 @@ built, or a weakness found by a test, a review or reasoning.
 | Low-order | Recovery after a source change took up to 4.92 frames at STM-16 in the lane's bench. BIP-2 excessive and degraded use fixed 32-multiframe blocks rather than the G.783 statistical rule. LO UNEQ and PLM are SNCP signal fails whatever the AIS enables say. SNCP commands wait while a commit is busy. Under TIM or UNEQ consequent action the lane's marks can be set with `valid` low (nothing reads them). |
 | Protection spec | Through TU-12 pointers change without NDF at an MSP switch, so a downstream interpreter reads the change as a new pointer. Two commits in consecutive transmit frames can land in one receive frame when the transmit clock is faster, and the receive copy then skips the first one for a frame (the configuration proof assumes commits a receive frame apart). |
 | Reset | B1 and B2 of the first two frames after a transmit reset are sent as zero by rule, so a receiver counts B1 and B2 errors in the second frame. The gate-level X check has not been repeated since. |
-| Tests | A full `.ci/run` took 35.3 minutes on 8 cores, against the 30 minutes CI aims at. `second_counters` must run past an 8,000-frame boundary at STM-1 and took about 29 minutes of a CI run with coverage, all of it in the simulated design, so it sets a floor under the CI time. With `JOBS=2` the CI run is estimated from the measured CPU profile at 100 to 119 minutes, against 100, and has not been measured. The `hopp` and `lo_rx` unit benches read signals inside the design, so their harnesses keep every signal public, which slows them. |
+| Tests | The two-core CI time (78.5 minutes against 90) was measured at an earlier commit, and not again after the last cases were added. `second_counters` must run past an 8,000-frame boundary at STM-1 and takes about 16 CPU minutes under coverage, nearly all of it in the simulated design, so it sets a floor under the CI time on a small machine. The `hopp` and `lo_rx` unit benches read signals inside the design, so their harnesses keep every signal public, which slows them. |
 | Timing | Every synthesis margin is before placement and without wire load. The registered row number of each tile grid drives the read multiplexer of every data bit through a chain of 13 to 17 buffers on the worst paths. The RAM wrappers' address checks start at the second clock edge, so an out-of-range access on the first edge after reset is not caught. |
 | Implementation | Laid out on their current RTL: `cpd_tx_soh`, `cpd_rx_framer` and `cpd_rx_soh`. The layouts of `cpd_hopp`, `cpd_ho_pohgen` and `cpd_ho_pohmon` predate their current RTL, and `cpd_vc4_xc`, `cpd_cfg_cdc`, `cpd_desync`, `cpd_vc12_xc`, `cpd_host`, `cpd_mapper` and `cpd_lo_rx` have not been laid out (the last three with `PNR_TILE_BITS=1024`). The full design is only synthesized. The top-level test on the whole synthesized netlist has not run (its Verilator build was unfinished after 57 minutes), and only routed unit netlists have run a top-level case. The Icarus X check cannot take a routed unit inside the RTL, because Icarus cannot parse the RTL's concurrent assertions. |
 | Formal | The elastic-store proof rests on about 40 helper invariants, with the line status inputs free, the receive reset only at the start, N = 1 and no concatenated slots, and it does not show that the right bytes carry the discard flag. Its failing mutants fail in the induction step, so they give no trace, and its cover task reaches only shallow states (the simulation counts show the checks fire). At a clock ratio of 1.5 the overrun limit leaves one word of margin. |

@@ -520,9 +520,9 @@ Results
 -------
 
 The figures below come from the run that ``.ci/run`` makes: ``make test`` with ``CPD_COVERAGE=1`` on six of
-8 cores, then ``make coverage-report``. The run had 171 passed tests and 3 expected failures, and it merged
-118 simulation runs. Every figure meets the 90 % target, and all 49 plan cover points were hit. The test run
-took 34 minutes, with the proofs and the mutants on the other two cores.
+8 cores, then ``make coverage-report`` (commit c603e6a). The run had 190 passed tests and no expected failure, and it
+merged 128 simulation runs. Every figure meets the 90 % target, and all 60 of the 60 plan cover points were
+hit. The whole ``.ci/run`` took 28.5 minutes, with the proofs and the mutants on the other two cores.
 
 .. list-table:: Line and branch coverage per unit
    :header-rows: 1
@@ -539,30 +539,30 @@ took 34 minutes, with the proofs and the mutants on the other two cores.
      - 55
      - 56
    * - ``desync``
-     - 209
-     - 211
-     - 189
-     - 190
+     - 205
+     - 205
+     - 192
+     - 192
    * - ``hopath``
-     - 401
-     - 401
+     - 383
+     - 383
+     - 226
      - 228
-     - 230
    * - ``hopp``
-     - 244
-     - 244
-     - 112
-     - 114
+     - 266
+     - 266
+     - 120
+     - 122
    * - ``host``
-     - 541
-     - 542
+     - 544
+     - 545
      - 180
      - 180
    * - ``lorx``
-     - 274
-     - 274
-     - 199
-     - 202
+     - 293
+     - 293
+     - 223
+     - 226
    * - ``mapper``
      - 150
      - 153
@@ -586,13 +586,13 @@ took 34 minutes, with the proofs and the mutants on the other two cores.
    * - ``vc12xc``
      - 214
      - 214
-     - 104
+     - 105
      - 106
-   * - Total (99.7 % of lines, 99.0 % of branches)
-     - 2541
-     - 2548
-     - 1479
-     - 1494
+   * - Total (99.8 % of lines, 99.2 % of branches)
+     - 2563
+     - 2568
+     - 1513
+     - 1526
 
 .. list-table:: Exclusions applied
    :header-rows: 1
@@ -603,16 +603,16 @@ took 34 minutes, with the proofs and the mutants on the other two cores.
      - Branches
      - Reason
    * - ``rtl/*.sv`` ```ifndef SYNTHESIS``
-     - 37
-     - 24
+     - 56
+     - 34
      - Assertion support logic, never synthesized
    * - ``rtl/*.sv`` ``/\breturn\b/``
-     - 68
-     - 48
+     - 66
+     - 44
      - Function arms that return, not counted by Verilator 5.052
    * - ``rtl/cpd_pkg.sv`` ``*``
-     - 65
-     - 2
+     - 59
+     - 10
      - Package functions, constants built during elaboration or inlined at callers
    * - ``rtl/host/cpd_host_counters.sv`` ``function pend_width``
      - 4
@@ -634,15 +634,15 @@ trace table, framer and VC-12 cross-connect. ``report.py --missed`` lists them w
    * - ``cp_access_after_rx_east_reset``
      - 4
    * - ``cp_access_after_rx_west_reset``
-     - 20
+     - 21
    * - ``cp_access_after_tx_reset``
      - 4
    * - ``cp_au4_and_tu12_adjust``
-     - 43
+     - 52
    * - ``cp_au4_inc_after_ndf``
-     - 3
+     - 4
    * - ``cp_commit``
-     - 78
+     - 107
    * - ``cp_false_word_rival``
      - 16
    * - ``cp_frame_offset_0``
@@ -650,35 +650,35 @@ trace table, framer and VC-12 cross-connect. ``report.py --missed`` lists them w
    * - ``cp_frame_offset_1``
      - 6
    * - ``cp_frame_offset_2``
-     - 7
+     - 8
    * - ``cp_frame_offset_3``
-     - 51
+     - 62
    * - ``cp_frame_offset_4``
      - 2
    * - ``cp_frame_offset_5``
-     - 4
+     - 5
    * - ``cp_frame_offset_6``
      - 2
    * - ``cp_frame_offset_7``
      - 2
    * - ``cp_h4_sequence_error``
-     - 239
+     - 224
    * - ``cp_msp_switch_mid_multiframe``
-     - 17
+     - 35
    * - ``cp_reset_rx_east_alone``
      - 4
    * - ``cp_reset_rx_west_alone``
-     - 18
+     - 19
    * - ``cp_reset_tx_alone``
      - 4
    * - ``cp_slip_desync``
-     - 607
+     - 758
    * - ``cp_slip_hopp``
      - 23
    * - ``cp_slip_mapper``
      - 3
    * - ``cp_sncp_switch``
-     - 22350
+     - 29663
 
 The last 25 points of the plan table were measured apart from that run, over the cases named for them in
 the table with ``CPD_COVERAGE=1``. ``section_status``, ``tx_k_overrides``, ``j2_crc``, ``k_and_s1``,
@@ -695,61 +695,81 @@ runs side by side. Fifteen of the 16 runs passed, and ``concat_split_map`` faile
    * - Cover point
      - Hits
    * - ``cp_b1_counted_ms_ais``
-     - 37
+     - 70
    * - ``cp_b2_suppressed_ms_ais``
-     - 81
+     - 162
    * - ``cp_dcc_overflow``
-     - 96
+     - 192
    * - ``cp_dcc_sent``
-     - 40
+     - 80
    * - ``cp_dccm_received``
-     - 21809
+     - 173096
    * - ``cp_dccr_received``
-     - 7325
+     - 57841
    * - ``cp_group_16c_formed``
      - 1
    * - ``cp_group_4c_formed``
-     - 5
+     - 7
    * - ``cp_group_split_ais``
-     - 210540
+     - 437229
    * - ``cp_j2_accepted``
      - 2
    * - ``cp_j2_crc_rejected``
      - 3
    * - ``cp_msp_tracker_handover``
-     - 189 (earlier definition)
+     - 2631
    * - ``cp_msp_wtr_expired``
      - 1
    * - ``cp_msp_wtr_interrupted``
      - 1
    * - ``cp_rx_j0_accepted``
-     - 14
+     - 64
    * - ``cp_rx_k_change``
-     - 21
+     - 43
    * - ``cp_rx_ow_event_read``
-     - 11
+     - 17
    * - ``cp_rx_s1_change``
-     - 22
+     - 101
    * - ``cp_sncp_holdoff_cancelled``
      - 130
+   * - ``cp_sncp_holdoff_clear``
+     - 2
    * - ``cp_sncp_holdoff_expired``
      - 4
+   * - ``cp_sncp_holdoff_forced``
+     - 13
+   * - ``cp_sncp_holdoff_lockout``
+     - 12
+   * - ``cp_sncp_holdoff_manual``
+     - 12
+   * - ``cp_sncp_holdoff_sd_expired``
+     - 2
+   * - ``cp_sncp_holdoff_sd_started``
+     - 2
+   * - ``cp_sncp_wtr_clear``
+     - 2
    * - ``cp_sncp_wtr_expired``
      - 4
+   * - ``cp_sncp_wtr_forced``
+     - 4
    * - ``cp_sncp_wtr_interrupted``
+     - 4
+   * - ``cp_sncp_wtr_lockout``
+     - 2
+   * - ``cp_sncp_wtr_manual``
+     - 4
+   * - ``cp_sncp_wtr_sd``
      - 4
    * - ``cp_tx_ms_ais_forced``
      - 18
    * - ``cp_tx_ms_rdi_auto``
-     - 141
+     - 1202
    * - ``cp_tx_ms_rdi_forced``
      - 18
 
 The counts confirm the observers. ``cp_j2_crc_rejected`` fires exactly for the three messages with a spoiled
-CRC that ``j2_crc`` sends to the selected VC-12. ``cp_msp_tracker_handover`` was measured while it still required
-MSP SF on the old source, and then fired 63 times per MSP switch on SF in the small build (once per TU-12).
-It now counts every change to a line source, a forced switch between healthy lines
-(``msp_mid_multiframe_in_phase``) included, and has not been measured again. ``cp_sncp_holdoff_expired``, ``cp_sncp_wtr_expired`` and
+CRC that ``j2_crc`` sends to the selected VC-12. ``cp_msp_tracker_handover`` counts every change of a lane slot to a line source, forced
+switches between healthy lines included. ``cp_sncp_holdoff_expired``, ``cp_sncp_wtr_expired`` and
 ``cp_sncp_wtr_interrupted`` each fire once for each of the four E1s that their case drives, and
 ``b2_during_ms_ais`` gives ``cp_b1_counted_ms_ais`` five hits, one for each frame in which it adds B1 errors
 during MS-AIS.
@@ -764,7 +784,7 @@ Known issues
    * - Item
      - Reason
    * - Function arms that return are not measured
-     - Verilator 5.052 places their counters after the ``return``. The 68 lines and 48 branches involved are
+     - Verilator 5.052 places their counters after the ``return``. The 66 lines and 44 branches involved are
        excluded and their logic is judged at the call sites only.
    * - Observers behind some cover points
      - The harness points of the SNCP timers take SF from TU-AIS, TU-LOP, UNEQ, PLM and TIM only, and a

@@ -127,18 +127,22 @@ every word once and in order except exactly 30 words on a counted slip. They are
 `syn/formal/README.rst` with their sizes, times, environments and the faults each was shown to catch. Each
 property also runs as concurrent SVA in Verilator.
 
-The last full `.ci/run` on a clean clone (commit c69766b, 8 cores, with a three-worker test run beside it
-for its first 5 minutes) passed in 35.3 minutes against the 30 minutes CI aims at, 34.3 of them in the test
-run on six cores, with 171 passed and the 3 expected failures listed below. `make formal` and `make
-mutants` finished beside it on the other two cores well before the tests. The longest case,
-`second_counters`, must simulate 8,070 STM-1 frames to cross the 8,000-frame boundary, and took about 29
-minutes of the run before (commit 6589315, 38.2 minutes in all) on its own. The run with `JOBS=2` has not
-been measured. An estimate from the measured CPU profile of each case gives 100 to 119 minutes.
+The last full `.ci/run` on a clean clone with an empty `HOME` (commit c603e6a, 8 cores, nothing else
+running) passed in 28.5 minutes against the 30 minutes CI aims at, with 190 passed tests and no expected
+failure. `make formal` and `make mutants` ran beside the tests on two cores of their own. The run before it
+(commit 268117c) gave the same test, coverage and mutant results in 26.7 minutes, but one proof task failed
+when two tasks of one file met on sby's status database, which the Makefile now keeps apart. With
+`taskset -c 0,1` and `JOBS=2`, a clean clone of commit 632dcd5 ran in 78.5 minutes against the 90 minutes
+aimed at for a two-core machine. Its one failure was a harness fault fixed since, and the cases added after it
+(the small-build `pointer_events_tu_close` and model self-tests) have not been timed on two cores.
+`second_counters` runs on the looped line with its errors laid by the harness, and still takes about 16 CPU
+minutes under coverage, because nearly all of it is the simulated design.
 
-Coverage in that run (`CPD_COVERAGE=1 make test` and `make coverage-report`, as `.ci/run` does it, 118
-simulation runs merged): 99.73% of RTL lines and 99.00% of branches against the 90% target, with the
-exclusions and their reasons in `dv/coverage/exclusions.tsv`, and all 49 of the test plan's cover points hit.
-The test plan and cover points are in `doc/verification.rst`.
+Coverage in that run (`CPD_COVERAGE=1 make test` and `make coverage-report`, as `.ci/run` does it, 128
+simulation runs merged): 99.81% of RTL lines and 99.15% of branches against the 90% target, with the
+exclusions and their reasons in `dv/coverage/exclusions.tsv`, and all 60 of the test plan's cover points hit.
+`dv/coverage/report.py` fails on an unhit or absent plan cover point. The test plan and cover points are in
+`doc/verification.rst`.
 
 `dv/mutants/mutants.tsv` holds 30 rows. In that run's `make mutants` 28 were killed and two survived that are
 waived as equivalent in `dv/mutants/waived.tsv`, with no open survivor. `make formal` passed every task.

@@ -355,4 +355,5 @@ brought to its first release.
        ``rx_clk`` input. Its 1,693 hold violations ran past the buffer limit of clock tree synthesis.
      - Low (constraints)
      - The snapshot crossing's one-period bound and hold exception are applied from the snapshot port
-     - ``make pnr PNR_UNIT=cpd_cfg_cdc``
+     - ``make pnr PNR_UNIT=cpd_cfg_cdc`` passed clock tree synthesis and reached detailed routing, which has
+       not yet been run to its end

@@ -675,6 +675,65 @@ package cpd_pkg;
     return c;
   endfunction
 
+  // VC-3 tributaries: E3 or DS3 in a C-3, carried as a TU-3 in one TUG-3
+  localparam int unsigned TUG3_PER_VC4 = 3;
+  localparam int unsigned TUG3S = TUG3_PER_VC4 * N;
+  localparam int unsigned TRIB_GROUPS = TUG3S;
+  localparam int unsigned TRIB_GROUP_SLOTS = 21;
+  localparam int unsigned TUG3_COLS = 86;
+  localparam int unsigned VC3_COLS = 85;
+  localparam int unsigned C3_COLS = 84;
+  localparam int unsigned TU3_OFFSETS = ROWS * VC3_COLS;
+  localparam int unsigned TU3_PTR_W = 10;
+  localparam int unsigned TU3_ALIGNED_PTR = 595;
+  localparam int unsigned TUG3_W = (TUG3S > 1) ? $clog2(TUG3S) : 1;
+  localparam int unsigned VC3_COL_W = 7;
+  localparam logic [7:0] C2_ASYNC_C3 = 8'h04;
+
+  // group time bases, sixteenths of the tributary's own UI, modulo-405 accumulators
+  localparam int unsigned GTB_MOD = 405;
+  localparam int unsigned GTB_STEP_E3 = 11456 / N;
+  localparam int unsigned GTB_STEP_DS3 = 14912 / N;
+  localparam int unsigned GROUP_EGRESS_LEAD = 4096;
+
+  typedef logic [TUG3_W-1:0] tug3_t;
+  typedef logic [TU3_PTR_W-1:0] tu3_ptr_t;
+
+  typedef enum logic [1:0] {
+    TRIB_E1  = 2'd0,
+    TRIB_E3  = 2'd1,
+    TRIB_DS3 = 2'd2
+  } cpd_trib_mode_e;
+
+  typedef enum logic {
+    TUG3_TUG2 = 1'b0,
+    TUG3_TU3  = 1'b1
+  } cpd_tug3_struct_e;
+
+  // one VC-3 byte from a TU-3 interpreter of a low-order lane, column 0 is the POH
+  typedef struct packed {
+    logic                 valid;
+    tug3_t                tug3;
+    row_t                 row;
+    logic [VC3_COL_W-1:0] col;
+    byte_t                data;
+    logic                 inc;
+    logic                 dec;
+    logic                 ndf;
+    tu3_ptr_t             ptr;
+  } cpd_vc3_beat_t;
+
+  // TU-3 interpreter state per TUG-3
+  typedef struct packed {
+    logic ais;
+    logic lop;
+  } cpd_tu3_sts_t;
+
+  // TUG-3 index of a VC-4 slot and TUG-3 number k
+  function automatic tug3_t tug3_index(slot_t slot, logic [1:0] k);
+    return tug3_t'(int'(slot) * 3 + int'(k));
+  endfunction
+
   // status and events gathered at the top for the alarm tree, transmit domain
   typedef struct packed {
     cpd_line_sts_t [1:0]          line;

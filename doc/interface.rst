@@ -87,7 +87,8 @@ Ports
      - in
      - ``E1_W``
      - ``tx_clk``
-     - E1 visited in this cycle. It must advance by one every cycle modulo 63 x N.
+     - Slot visited in this cycle, which is E1 s in a group in E1 mode. It must advance by one every cycle
+       modulo 63 x N.
    * - ``trib_in_valid``
      - in
      - 1
@@ -102,12 +103,13 @@ Ports
      - in
      - 16
      - ``tx_clk``
-     - Arrival instant of the byte's first bit on the tributary time base.
+     - Arrival instant of the byte's first bit on the tributary time base, or on the group time base of a
+       group in E3 or DS3 mode.
    * - ``trib_out_slot``
      - out
      - ``E1_W``
      - ``tx_clk``
-     - E1 visited in this cycle, advancing by one every cycle modulo 63 x N.
+     - Slot visited in this cycle, advancing by one every cycle modulo 63 x N.
    * - ``trib_out_valid``
      - out
      - 1
@@ -122,12 +124,18 @@ Ports
      - out
      - 16
      - ``tx_clk``
-     - Departure instant of the byte's first bit on the tributary time base.
+     - Departure instant of the byte's first bit on the tributary time base, or on the group time base of
+       a group in E3 or DS3 mode.
    * - ``trib_time``
      - out
      - 16
      - ``tx_clk``
      - Current value of the tributary time base.
+   * - ``trib_time_e3``, ``trib_time_ds3``
+     - out
+     - 16
+     - ``tx_clk``
+     - Current values of the E3 and DS3 group time bases.
    * - ``dccr_w_*``, ``dccm_w_*``, ``dccr_e_*``, ``dccm_e_*``
      - out/in
      - 1 + 8 + 1
@@ -148,24 +156,23 @@ Ports
 Tributary time base
 -------------------
 
-Both stamps are expressed in sixteenths of a nominal E1 unit interval (UI = 1/2.048 MHz) on one tributary
-time base (TTB). The block derives the TTB from ``tx_clk`` exactly. Every cycle a modulo-1215 accumulator
-adds 2048/N, and the TTB advances by the integer part of the sum divided by 1215 while the accumulator keeps
-the remainder. The TTB therefore advances by 2048/(1215 x N) per cycle, exactly 4,096 per frame, and its 16
-bits wrap every 16 frames in both builds. The accumulator and the TTB are zero when the transmit domain
-leaves reset, and ``trib_time`` shows the TTB of the current cycle. Every comparison of two stamps is a
-difference modulo 2^16.
+The stamps of an E1 are expressed in sixteenths of a nominal E1 unit interval (UI = 1/2.048 MHz) on one
+tributary time base (TTB). The block derives the TTB from ``tx_clk`` exactly. Every cycle a modulo-1215
+accumulator adds 2048/N, and the TTB advances by the integer part of the sum divided by 1215 while the
+accumulator keeps the remainder. The TTB therefore advances by 2048/(1215 x N) per cycle, exactly 4,096 per
+frame, and its 16 bits wrap every 16 frames in both builds. The accumulator and the TTB are zero when the
+transmit domain leaves reset, and ``trib_time`` shows the TTB of the current cycle. Every comparison of two
+stamps is a difference modulo 2^16.
 
 Tributary ingress
 -----------------
 
-The ingress bus visits every E1 once every 63 x N cycles. ``trib_in_slot`` must step by exactly one each
-cycle, wrapping from 63 x N - 1 to 0. A visit whose slot does not follow the previous one is counted, raises
-the sequence-error event and is ignored together with the next three visits, and the block resynchronizes on
-the new value. For 4 x 63 x N cycles after the transmit domain leaves reset the mapper clears its RAMs and
-ignores every visit. A visit carries at
-most one byte. The byte must be offered at the first visit after its last bit has arrived, and bytes of one
-E1 are offered in order.
+The ingress bus visits every slot once every 63 x N cycles, and in a group in E1 mode slot s carries E1 s.
+``trib_in_slot`` must step by exactly one each cycle, wrapping from 63 x N - 1 to 0. A visit whose slot does
+not follow the previous one is counted, raises the sequence-error event and is ignored together with the next
+three visits, and the block resynchronizes on the new value. For 4 x 63 x N cycles after the transmit domain
+leaves reset the mapper clears its RAMs and ignores every visit. A visit carries at most one byte. The byte
+must be offered at the first visit after its last bit has arrived, and bytes of one E1 are offered in order.
 
 The ingress stamp of a byte is the TTB instant at which its first bit arrived on that E1's own clock. An E1
 that runs fast therefore shows stamps advancing by slightly less than 128 per byte. The block uses the stamps
@@ -176,13 +183,13 @@ and every E1 starts lost when the transmit domain leaves reset.
 Tributary egress
 ----------------
 
-The egress bus visits every E1 once every 63 x N cycles, ``trib_out_slot`` stepping by one each cycle. A
-visit carries at most one byte. The byte's stamp is the TTB instant at which its first bit must leave, and
-the byte is issued ahead of that instant by a lead of between 384 and 512 sixteenths of a UI, which is more
-than one visit period (about 106 sixteenths). Consecutive bytes of one E1 have stamps about 128 apart. The
-stamps follow the desynchronizer's own NCO, and their phase obeys the jitter targets below. While the
-selected path of an E1 is in defect, and until its store has refilled after the defect clears, the E1
-carries all-ones bytes at the nominal rate.
+The egress bus visits every slot once every 63 x N cycles, ``trib_out_slot`` stepping by one each cycle, and
+in a group in E1 mode slot s carries E1 s. A visit carries at most one byte. The byte's stamp is the TTB
+instant at which its first bit must leave, and the byte is issued ahead of that instant by a lead of between
+384 and 512 sixteenths of a UI, which is more than one visit period (about 106 sixteenths). Consecutive bytes
+of one E1 have stamps about 128 apart. The stamps follow the desynchronizer's own NCO, and their phase obeys
+the jitter targets below. While the selected path of an E1 is in defect, and until its store has refilled
+after the defect clears, the E1 carries all-ones bytes at the nominal rate.
 
 An upstream AU-4 NDF that moves J1 ends the VC-4 in progress early, and a TU-12 of that VC-4 loses the bytes
 that the container would still have carried, possibly including its V1 and V2. The E1 then skips the bits of
@@ -459,3 +466,563 @@ Registers
 
 The register map, the configuration commit and the indirect table access port are given in
 :doc:`units/host`, and the tables of each unit in the unit documents under ``doc/units``.
+
+E3 and DS3 tributaries
+----------------------
+
+The block's RTL does not yet contain the E3 and DS3 modes that this section specifies.
+
+Each group of 21 consecutive bus slots can carry one E3 (34,368 kbit/s) or one DS3 (44,736 kbit/s) in place of
+its 21 E1s. The tributary is mapped asynchronously into a C-3 and carried as a VC-3 in a TU-3, which fills one
+TUG-3 of a VC-4, as given in ITU-T G.707, Network node interface for the synchronous digital hierarchy (SDH).
+The add side builds the TU-3 into a TUG-3 of an add VC-4. Each drop copy interprets the TU-3 pointer, monitors
+the VC-3 path and destuffs the C-3, and the group's SNCP selector chooses copy A or copy B as it does for an
+E1.
+
+A block whose groups are all in E1 mode and whose TUG-3s are all structured as TUG-2s, which is its state
+after a transmit reset, behaves as the sections above give. The only addition it shows is the pair of outputs
+``trib_time_e3`` and ``trib_time_ds3``, which run in all modes.
+
+Tributary groups
+~~~~~~~~~~~~~~~~
+
+Group g (0 to 3 x N - 1) is bus slots 21g to 21g + 20 on both halves of the tributary bus. Each group is in
+one of three modes: ``TRIB_E1`` (21 E1s, as in release 1.0), ``TRIB_E3`` or ``TRIB_DS3``. In E3 or DS3 mode
+the group's 21 visits of a rotation carry one byte stream of the tributary, at most one byte per visit, with
+the bytes in order. The E1s of those slots then carry no traffic, although their table entries stay as written
+(see Group configuration).
+
+A pass of a group is a run of consecutive cycles in which the bus visits that group. On a clean bus a pass is
+the group's 21 visits of one rotation. A group takes its mode and its group table entry at the first visit of
+a pass and keeps them to the end of the pass. A commit that changes them applies from the first pass that
+begins after the transmit frame start at which the commit takes effect. That frame start is the cycle in which
+``trib_time`` changes to a multiple of 4,096. The pass in progress at the frame start finishes in the old
+mode. Because 2,430 x N is not a multiple of 21, a frame start falls inside a pass of some group in at least
+six frames out of seven.
+
+On the ingress bus, passes follow the block's visit count, not ``trib_in_slot``. The visit count of a cycle is
+the slot that the sequence rule expects in it, one more (modulo 63 x N) than the slot of the previous cycle,
+whether that visit was ignored or not. A cycle with a sequence break therefore still belongs to the group of
+the expected slot, and the cycle after it to the group of the new sequence, which starts a new pass if it is
+another group. The sequence rule of Tributary ingress applies to the visits of all modes, and an ignored visit
+delivers no byte to any group. A break thus costs a group only the bytes offered on its ignored visits, and it
+cannot carry a byte or a mode from one group into another.
+
+The egress bus has no breaks. The block evaluates each egress visit 21 cycles before it appears on
+``trib_out_slot``, and on that bus a commit applies from the first pass whose first visit appears 22 or more
+cycles after the frame start.
+
+Group time bases
+~~~~~~~~~~~~~~~~
+
+The stamps of a group in E3 or DS3 mode are in sixteenths of the tributary's nominal UI (1/34.368 MHz or
+1/44.736 MHz), on the group time base of its rate. The block derives both time bases from ``tx_clk`` exactly.
+In each cycle a modulo-405 accumulator adds 11,456/N (E3) or 14,912/N (DS3), which are integers in both
+builds, and the time base advances by the integer part of the sum divided by 405 while the accumulator keeps
+the remainder. Both accumulators and both time bases are zero in the first cycle after the transmit domain
+leaves reset. Counting that cycle as cycle 0, in cycle n ::
+
+   trib_time_e3  = floor(11,456 n / (405 N)) mod 2^16
+   trib_time_ds3 = floor(14,912 n / (405 N)) mod 2^16
+
+and each output shows the value of the current cycle. A stamp is the same expression with n replaced by the
+real-valued instant, in cycles, of the event that it marks.
+
+.. list-table:: Group time bases
+   :header-rows: 1
+
+   * - Quantity
+     - E3
+     - DS3
+   * - Accumulator step at N = 1 and N = 16
+     - 11,456 and 716
+     - 14,912 and 932
+   * - Advance per frame
+     - 68,736 (4,296 UI)
+     - 89,472 (5,592 UI)
+   * - Advance per rotation of 63 x N cycles
+     - 1,782 or 1,783 (about 111.4 UI)
+     - 2,319 or 2,320 (about 145.0 UI)
+   * - Wrap of the 16 bits
+     - after 0.953 frame
+     - after 0.732 frame
+
+The accumulators are zero at each frame start. Unlike the TTB, the time bases do not wrap on frame boundaries,
+and all comparisons of group stamps in this section are differences modulo 2^16 read as signed numbers.
+
+Group ingress
+~~~~~~~~~~~~~
+
+A visit of a group in E3 or DS3 mode carries at most one byte of the tributary, bit 7 first in time.
+``trib_in_stamp`` is the group time base instant at which the byte's first bit arrived on the tributary's own
+clock. A source that runs fast therefore shows stamps advancing by slightly less than 128 per byte. Bytes must
+be offered in order. A byte may be offered at any visit of its group that comes after its last bit has
+arrived, up to the last visit of the group's first pass that begins after that arrival. A pass offers 21
+visits against about 14 (E3) or 18 (DS3) bytes arriving per rotation, so a source can always keep to this
+rule, and which of the allowed visits it uses is free.
+
+A group that offers no byte in ``mapper.loss_visits`` consecutive passes is declared lost, and a setting of 0
+declares loss at each pass without a byte. Its C-3 then carries all-ones at the nominal rate (see Add path).
+Loss clears once 16 bytes have arrived after it was declared. A group starts lost when the transmit domain
+leaves reset and whenever it enters E3 or DS3 mode, from E1 mode or from the other rate.
+
+Group egress
+~~~~~~~~~~~~
+
+A visit of a group in E3 or DS3 mode carries at most one byte, bit 7 first in time, and ``trib_out_stamp`` is
+the group time base instant at which the byte's first bit must leave. Let t0 be the value of the group's time
+base (``trib_time_e3`` or ``trib_time_ds3``) in the cycle in which the first visit of a pass appears on
+``trib_out_slot``. The pass issues each byte that has not been issued before and whose stamp s is less than
+4,096 (``GROUP_EGRESS_LEAD``) ahead of t0, one byte per visit in stamp order, from the first visit of the pass
+on.
+With R the advance of the time base since the previous pass of the group (1,782 or 1,783 for an E3, 2,319 or
+2,320 for a DS3), each issued byte, including the first one of a path, satisfies ::
+
+   4,096 - R <= (trib_out_stamp - t0) mod 2^16 < 4,096
+
+Consecutive bytes have stamps about 128 apart. A pass therefore issues about 14 (E3) or 18 (DS3) bytes and at
+most 21. The stamps follow the group's NCO, whose loop has the structure of the E1 loop. Its constants, the
+settings that each rate takes, the centre fill of the store and the start of a path are given in
+:doc:`units/desync`.
+
+While the selected copy of the group is in defect, and until its store holds the centre fill of bytes written
+since the defect cleared, the group issues all-ones bytes whose stamps advance by exactly 128, which is the
+nominal rate. A store that runs out of bytes or overflows is a slip. The slip is counted, the store is
+re-centred forward, and no byte is issued twice.
+
+TUG-3 structure
+~~~~~~~~~~~~~~~
+
+A TUG-3 is numbered t = 3 x slot + k, where k (0 to 2) is its TUG-3 number within the VC-4 of that slot. The
+add VC-4s and each drop copy (A and B) have a structure per TUG-3, which is either seven TUG-2s
+(``TUG3_TUG2``, laid out as in release 1.0) or one TU-3 (``TUG3_TU3``). VC-4 column c (0 is the POH) belongs,
+for c from 3 up, to TUG-3 k = (c - 3) mod 3 as its column j = (c - 3) div 3, from 0 to 85. In a
+TU-3-structured TUG-3, column 0 holds H1, H2 and H3 in rows 0 to 2 and fixed stuff in rows 3 to 8, and columns
+1 to 85 hold the 765 bytes of the TU-3.
+
+Pointer offsets count along the rows from the byte after H3. The byte in row r and TUG-3 column j (1 to 85)
+has offset ::
+
+   o = 85 x ((r + 7) mod 9) + j - 1
+
+so offset 0 is row 2, column 1 and offset 764 is row 1, column 85. The VC-3 byte at offset o under pointer p
+has index i = (o - p) mod 765 and lies in VC-3 row i div 85, column i mod 85, where column 0 is the POH. H3 is
+the negative justification opportunity and the byte at offset 0 of the same frame the positive one.
+
+Add path
+~~~~~~~~
+
+Each add TU-3 carries the fixed pointer 595. It puts J1 in row 0, TUG-3 column 1. VC-3 row r, column i is
+therefore frame row r, TUG-3 column i + 1, and each VC-3 lies within one transmit frame. H1 is 0x6A, H2 is
+0x53 (NDF 0110, SS 10, pointer 595) and H3 is 0x00. H1 is 0x9A (NDF 1001) in the frame in which the TU-3
+appears or becomes equipped. The pointer does not move, and the byte at offset 0 always carries VC-3 data.
+Column 0 rows 3 to 8 are 0x00.
+
+A TU-3 appears when its add TUG-3 becomes TU-3-structured. It is equipped while an enabled add address of a
+group in E3 or DS3 mode names it. It becomes equipped in a frame in which it is equipped and was, in the frame
+before, unequipped or equipped by another group or at the other rate. An unequipped TU-3 carries the same
+pointer and an unequipped VC-3, whose bytes are all 0x00, J1 and C2 included, except B3. A TU-3 that stops
+being equipped sends no NDF.
+
+.. list-table:: VC-3 path overhead sent
+   :header-rows: 1
+
+   * - Byte
+     - Value
+   * - J1
+     - Byte f mod 16 of the group's transmit trace in ``TBL_VC3_J1_TX``, or f mod 64 while
+       ``vc3.j1_len64`` is set, where f is the transmit frame count. The trace is sent as written, and the
+       host supplies the marker and the CRC-7 of a 16-byte trace.
+   * - B3
+     - BIP-8 over the 765 bytes of the previous VC-3 as sent, POH included. 0x00 in the frame in which the
+       TU-3 appears.
+   * - C2
+     - 0x04, asynchronous mapping into the C-3
+   * - G1
+     - REI in bits 1 to 4, RDI in bit 5, bits 6 to 8 zero
+   * - F2, H4, F3, K3, N1
+     - 0x00
+
+The C-3 follows the asynchronous mappings of ITU-T G.707, Network node interface for the synchronous digital
+hierarchy (SDH), sections Asynchronous mapping of 34 368 kbit/s and Asynchronous mapping of 44 736 kbit/s. An
+E3 C-3 has three subframes of three rows, each with two justification opportunities (S1 and S2) and five
+control bits for each. A DS3 C-3 has nine subframes of one row, each with one opportunity (S) and five control
+bits. All five control bits of an opportunity are sent equal, ones when the opportunity carries no data. The
+fixed stuff bits and the DS3 O bits are sent as 0. The builder decides each opportunity from the fill of the
+group's store, measured at sub-bit resolution from the write count and the last stamp, as for an E1. The
+decision rule and the centre fill are given in :doc:`units/mapper`.
+
+The nominal rate has S1 as justification and S2 as data in each E3 subframe, which gives 4,296 bits per C-3,
+and S as data in rows 2, 5 and 8 of a DS3 C-3 and as justification in the others, which gives 5,592 bits.
+While the group is lost, all data bits are 1 and the opportunities follow the nominal rate. The ones start at
+a subframe boundary after the loss is declared and end at the start of the first VC-3 built after the loss has
+cleared, where the store is re-centred on fresh bytes. A newly equipped TU-3 also starts with a re-centred
+store. An overflow of the store skips bits forward, and an empty store sends ones without moving the read
+position, so no bit is sent twice. Each of them is a slip.
+
+G1 of the group's add VC-3 reports the drop TUG-3 that the group's SNCP selector selects, and this source is
+the selection in force at the transmit frame start of the frame that carries the G1. RDI is set while the
+selected TU-3 shows TU-3 AIS, TU-3 LOP, UNEQ or TIM in the host view (see Drop path). REI is drawn from a
+pending count. The G1 of frame f + 1 adds to it the B3 errors that the source's monitor counted in frame f of
+the drop copy stream (see the B3 check under Drop path), sends the smaller of the count and 8, and subtracts
+what it sent. When the source differs from that of the previous G1, or the TU-3 has just become equipped, the
+pending count is cleared and REI is 0, so that a switch does not show as errors. A selected copy whose drop
+address is disabled is no source, and G1 then carries REI 0 and RDI 0.
+
+An enabled add position of an E1 whose group is in E3 or DS3 mode carries an all-ones VC-12 at the nominal
+rate, as for ingress loss, with REI, RDI and RFI at 0 in its V5.
+
+Drop path
+~~~~~~~~~
+
+Each low-order lane handles each TUG-3 that is TU-3-structured on its copy, up to 3 x N of them, with a TU-3
+pointer interpreter, a VC-3 path monitor and a C-3 destuffer that writes a store of that lane and TUG-3. Bytes
+are located by their VC-4 column and row labels, as TU-12 bytes are. A TU-3 does not use the H4 multiframe,
+and LOM, an H4 sequence error or a lost multiframe phase of the carrying VC-4 does not affect it.
+
+The interpreter is the AU-4 interpreter of :doc:`units/hopp` with the pointer range 0 to 764, one byte per
+pointer unit and no concatenation event. It follows the pointer interpreter of ITU-T G.783, Characteristics of
+synchronous digital hierarchy (SDH) equipment functional blocks, with the single LOP run of the AU-4
+interpreter. The pointer word is H1 of row 0 and H2 of row 1 of one VC-4 frame, and it is evaluated at H2. An
+H2 whose H1 was not received is not evaluated. The NDF field is enabled when it is 1001 or one bit from it and
+normal when it is 0110 or one bit from it, the SS bits are not checked, and an I or D majority is three of the
+five bits inverted against the active pointer.
+
+.. list-table:: TU-3 pointer events, in priority order
+   :header-rows: 1
+
+   * - Event
+     - Condition
+   * - AIS
+     - H1 = H2 = 0xFF
+   * - Normal
+     - NORM, NDF normal, value equal to the active pointer
+   * - Increment
+     - NORM, NDF normal, I majority inverted and D majority not
+   * - Decrement
+     - NORM, NDF normal, D majority inverted and I majority not
+   * - NDF
+     - NDF enabled, value 0 to 764
+   * - New pointer
+     - NDF normal, value 0 to 764
+   * - Invalid
+     - Anything else
+
+.. list-table:: TU-3 interpreter transitions
+   :header-rows: 1
+
+   * - State
+     - Event
+     - Action
+   * - NORM
+     - Increment, decrement
+     - Pointer +1 or -1 modulo 765, with the justification in this frame
+   * - NORM
+     - NDF
+     - Pointer taken at once
+   * - NORM
+     - 3 equal new pointers
+     - Pointer taken at the third
+   * - NORM
+     - 8 frames in a row that are neither normal nor AIS
+     - LOP, and the 8th frame takes no pointer
+   * - NORM, LOP
+     - 3 AIS
+     - AIS
+   * - AIS
+     - NDF
+     - NORM at that pointer
+   * - AIS, LOP
+     - 3 equal new pointers
+     - NORM at that pointer
+   * - AIS
+     - 8 invalid
+     - LOP
+
+Any other event leaves the state as it is, and runs count consecutive frames as in the AU-4 interpreter. An
+increment or decrement is accepted in any frame, including the frame after an NDF. On an increment the byte
+at offset 0 of that frame carries no data, and on a decrement H3 carries the VC-3 byte ahead of offset 0. A
+new pointer applies from offset 0 of the frame that carried it.
+
+Slot AIS (AU-AIS or AU-LOP of the carrying VC-4, or HO squelch of it for any reason other than LOM) puts all
+TU-3s of the slot into AIS at once, and leaving AIS then takes an NDF or three equal new pointers. When the
+drop copy slot's source changes (an MSP switch or a new slot map) and when a TUG-3 becomes TU-3-structured,
+the interpreter arms fast acquisition. The first pointer word after that whose NDF is enabled or normal and
+whose value is 0 to 764 puts it into NORM at that pointer from any state, as an NDF does, and any other word
+disarms it. While armed, the TU-3 shows TU-3 AIS to the selector, and to the host as well unless the change
+was to a line source, as a TU-12 does in the same wait.
+
+An upstream AU-4 NDF that moves J1 ends the VC-4 in progress early, and its TU-3s lose the bytes that it would
+still have carried, possibly including H1 or H2. The group then skips the bits of the lost bytes once and
+carries all-ones from the skip until its store has refilled. At no time does it carry bits of a VC-3 read at
+an offset other than the one that the pointer words give.
+
+.. list-table:: VC-3 path monitor
+   :header-rows: 1
+
+   * - Check
+     - Rule
+   * - B3
+     - BIP-8 over the 765 bytes from one J1 to the byte before the next (H3 of a decrement included, the
+       offset-0 byte of an increment excluded), compared with the B3 byte of the next VC-3. The number of
+       differing bits is counted only when the previous VC-3 and all bytes up to this B3 arrived without a
+       break, in NORM and without an NDF. The errors belong to the frame of the drop copy stream in which the
+       B3 byte arrives.
+   * - REI, RDI
+     - G1 REI values 0 to 8 are counted and 9 to 15 count as 0. G1 bit 5 (RDI) changes state after 5
+       consecutive frames that carry the other value.
+   * - C2, UNEQ, PLM
+     - C2 is accepted after 5 consecutive equal frames. UNEQ is an accepted 0x00. PLM is an accepted value
+       that is neither 0x00, 0x01 nor 0x04.
+   * - J1, TIM
+     - As the VC-4 J1 monitor of :doc:`units/hopath`, with 16 or 64 bytes per ``vc3.j1_len64`` and the
+       expected trace of the lane and TUG-3 in ``TBL_VC3_J1_EXP``. TIM is reported while ``lo.tim_en`` is
+       set. A trace is accepted after three identical periods, as the host accepts a VC-4 J1.
+   * - B3 excessive, degraded
+     - B3 errors are summed, saturating at 255, over blocks of 128 frames that begin at transmit frame counts
+       that are multiples of 128. At the end of a block, excessive is set if the sum is at least
+       ``lo.exc_thr`` and cleared otherwise, and degraded likewise with ``lo.deg_thr``. A threshold of 0
+       disables that defect.
+
+UNEQ, TIM, PLM and received RDI are reported only while the interpreter is in NORM and are hidden while TU-3
+AIS or TU-3 LOP is shown. Accepted values are kept through AIS and LOP. Note that C2 is 0x04 for both rates,
+so a far end that maps the other rate raises no PLM, and the group then carries whatever bits the destuffer
+finds.
+
+A TU-3 in AIS or LOP delivers no VC-3 bytes to the destuffer, and neither does one with TIM while
+``lo.ais_on_tim`` is set or with UNEQ while ``lo.ais_on_uneq`` is set. The destuffer takes each opportunity by
+a majority of its five control bits and appends the tributary bits to the store in order. It runs at the rate
+of the groups in E3 or DS3 mode whose enabled drop addresses name the TUG-3 (see Group configuration), and a
+TUG-3 that no such group names is not destuffed. The destuffer restarts at any break in the VC-3 byte
+sequence, and the group carries all-ones from the break until its store has refilled. Two groups that drop one
+TUG-3 read the same store.
+
+Each TU-3 adjustment that the interpreter accepts is credited to the loop of each group that reads the TUG-3,
+with its mean phase effect on the tributary's bits (about 5.6 UI for an E3 and 7.3 UI for a DS3). An AU-4
+adjustment of the carrying VC-4, made by the block's pointer generator, moves each TUG-3 of that VC-4 by one
+byte slot (about 5.5 E3 UI or 7.2 DS3 UI) and is credited in the same way. The leak returns each credited
+amount in steps of 1/16 UI, and an AU-4 adjustment reaches the output like a TU-3 adjustment. The exact
+credits are given in :doc:`units/desync`.
+
+Group protection
+~~~~~~~~~~~~~~~~
+
+Each group in E3 or DS3 mode has an SNCP selector with the request priority, hold-off, wait-to-restore,
+commands and settings of an E1 selector (see :doc:`units/vc12xc`). Per copy, SF is a disabled drop address,
+TU-3 AIS, TU-3 LOP, UNEQ, PLM, or TIM while ``sncp.tim_sf`` is set, and SD is B3 excessive while
+``sncp.sd_enable`` is set. Slot AIS arrives as TU-3 AIS. PLM is a signal fail for the reason it is one for an
+E1. The selector is evaluated once per pass, ahead of the first egress visit of the pass, and its selection
+holds for the whole pass. It moves at its first evaluation after its hold-off expires, which is within one
+rotation of the expiry. While the group is in E3 or DS3 mode, entry 21g of ``TBL_SNCP_CMD`` belongs to the
+group: a write sets the group's command and a read returns the group selector's view. A command written there
+is kept across a mode change and applies to whichever selector the slot has next. Each switch pulses the SNCP
+switch event and counter.
+
+A hand-over between the copies follows the rule of an E1. The egress reads the other copy's store at the same
+corrected fill when that copy holds at least the centre fill of bytes written since its last defect, and
+otherwise carries all-ones until it does. The group has one discontinuity, equal to the differential delay of
+the two copies. A hand-over counts as pointer activity for the jitter target.
+
+MSP carries VC-3s as any VC-4 content. The hit rule of Protection applies to each group whose selected copy's
+drop TUG-3 lies in a moved VC-4, with bytes of the tributary in place of E1 bits:
+
+* the group sends bytes of the old line, in order, in no byte issued later than 3 x 63 x N cycles after the
+  selector moves;
+* from then until it resumes, all bytes it issues are all-ones;
+* it resumes within 8 frames with bytes of the new line, in order, and no bit that the old line delivered
+  before the switch is sent after the all-ones.
+
+The third point holds while the new line's copy lags the old one by less than the 5 frames of the hit (21,480
+E3 UI or 27,960 DS3 UI). The hit reaches the selector as TU-3 AIS on all TU-3s of the moved VC-4 and is kept
+from the far end and the host. The G1 RDI of the group is not set by it, the TU-3 AIS bit of ``TBL_VC3_STS``
+is not set by it, the MSP hit bit is set for as long as the hit lasts, and it raises no event.
+
+Group configuration
+~~~~~~~~~~~~~~~~~~~
+
+A group's mode and addresses are held in the group table, and the structure of each TUG-3 in the TUG-3 table.
+Both are two-bank tables of the VC-12 cross-connect, written and read through the indirect table access port
+like ``TBL_VC12_XC``. Reads return the shadow bank, and writes wait while a commit is busy. These two tables
+and ``TBL_VC12_XC`` take a commit in the same frame, each reader at the frame start of its own stream, and if
+a write to any of them is still being applied at a frame start, all three wait for the next one. The add VC-4s
+take a commit from the transmit frame that starts at the flip, the drop copies from their first byte of that
+frame, and the bus as given in Tributary groups. The table numbers and index and bit layouts of the tables in
+this section, and the numbers of its counters, event bits and configuration fields, are not yet assigned.
+
+.. list-table:: Group table, one entry per group g
+   :header-rows: 1
+
+   * - Field
+     - Values
+     - Reset
+   * - Mode
+     - ``TRIB_E1`` (0), ``TRIB_E3`` (1), ``TRIB_DS3`` (2)
+     - ``TRIB_E1``
+   * - Add address
+     - Enable, VC-4 slot (0 to N - 1), TUG-3 number k (0 to 2)
+     - Disabled, 0, 0
+   * - Copy A drop address
+     - The same
+     - Disabled, 0, 0
+   * - Copy B drop address
+     - The same
+     - Disabled, 0, 0
+
+.. list-table:: TUG-3 table, one entry per TUG-3 t
+   :header-rows: 1
+
+   * - Field
+     - Values
+     - Reset
+   * - Add structure
+     - ``TUG3_TUG2`` (0), ``TUG3_TU3`` (1)
+     - ``TUG3_TUG2``
+   * - Copy A structure
+     - The same
+     - ``TUG3_TUG2``
+   * - Copy B structure
+     - The same
+     - ``TUG3_TUG2``
+
+The configuration field ``vc3.j1_len64`` selects 64-byte VC-3 traces, for sending and for the monitors of both
+lanes, and resets to 0.
+
+An enabled address word of ``TBL_VC12_XC`` is an E1 reference to the TUG-3 that holds its position, on the add
+side or on its copy. An enabled address of a group entry is a group reference to its TUG-3, whatever the
+group's mode. The block counts the E1 references and the group references of each TUG-3, for the add side and
+for each copy, in the shadow bank, and each accepted write updates the counts. A write is refused with ``err``
+(the ``TBL_CTRL`` error bit, and ``pslverr`` on a following read of ``TBL_RDATA``) in the following cases,
+after a single read of the structure or the counts, and a refused write changes neither bank nor any count:
+
+* an E1 address word with its enable set whose TUG-3 is TU-3-structured on that side;
+* a group entry with an enabled address whose TUG-3 is TUG-2-structured on that side;
+* a group entry whose enabled add address names a TUG-3 that an enabled add address of another group already
+  names;
+* a group entry in E3 mode with an enabled drop address naming a TUG-3 that an enabled drop address of another
+  group in DS3 mode already names on the same copy, or the same with E3 and DS3 exchanged;
+* a TUG-3 entry that changes a side to ``TUG3_TU3`` while that side has an E1 reference to the TUG-3, or to
+  ``TUG3_TUG2`` while it has a group reference;
+* a group or TUG-3 entry with a field out of range (a slot of N or more, k = 3, a mode of 3), also with the
+  enable clear.
+
+An entry is accepted or refused as a whole, and rewriting an entry's present values is accepted. The E1 rules
+of ``TBL_VC12_XC`` are unchanged, and the E1 entries of a group in E3 or DS3 mode keep their values and their
+checks. Because the checks read the shadow bank, which holds all accepted writes, the active tables satisfy
+these rules in all frames.
+
+Requests that meet on a resource before one commit are settled as follows:
+
+* The writes are checked in the order in which they are accepted. A TUG-3 can become TU-3-structured only
+  after all E1 addresses into it have been disabled or moved, and a group can name it only after that. The
+  reverse change needs the group addresses removed first. All accepted writes take effect at the same flip.
+* A mode change and address changes of a group are fields of one entry and take effect together. So do a group
+  entry and the structure change of its TUG-3 committed with it, and the group's first pass under the new
+  entry finds the new structure in place.
+* Two groups can name one drop TUG-3 when their rates agree. Both read the same store with separate selectors
+  and NCOs, carry the same bits, and report the TUG-3's B3 errors each in its G1.
+* A TUG-3 freed by one group and taken by another in the same commit needs the freeing write first.
+* An SNCP command on entry 21g and a mode change of group g meet freely. The command takes effect at the next
+  evaluation of the selector that the slot then has.
+
+After a transmit reset E1 e is added at position e and dropped from position e of both copies, so E1s 21g to
+21g + 20 refer to TUG-3 t = g on all three sides. Group g can then carry an E3 in TUG-3 g after these writes
+and one commit: disable the 63 address words of those E1s, set the TUG-3 entry of g to ``TUG3_TU3`` on the
+sides needed, and write the group entry with mode ``TRIB_E3`` and the addresses.
+
+A group that enters E3 or DS3 mode starts a new path. Its ingress starts lost, its egress sends all-ones until
+its store holds the centre fill, and its selector starts on copy A with no timer running. A change of its drop
+addresses restarts its egress in the same way, as for an E1. A group that returns to E1 mode restarts its E1s.
+Each E1 starts lost on ingress, begins on egress with a path start (see :doc:`units/desync`), and its selector
+starts on copy A with no timer running, with its command kept.
+
+Status, traces and counters
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``TBL_VC3_STS`` is read only and holds two words per lane and TUG-3. A TUG-3 that is TUG-2-structured on that
+copy reads as zero. The TU-12 positions of a TU-3-structured TUG-3 read as zero in ``TBL_LO_STS_A`` and
+``TBL_LO_STS_B`` and raise no lane change event.
+
+.. list-table:: ``TBL_VC3_STS``
+   :header-rows: 1
+
+   * - Word
+     - Fields
+   * - 0
+     - TU-3 AIS (slot AIS and squelch included, the hit excluded), TU-3 LOP, UNEQ, TIM, PLM, B3 excessive,
+       B3 degraded, RDI received, accepted C2 (8 bits), MSP hit on the carrying slot, interpreter state
+       (NORM, AIS, LOP) and active pointer (10 bits)
+   * - 1
+     - B3 error count and received REI count, 16 bits each, wrapping and never cleared
+
+A change of the host view of any TU-3 of a lane pulses that lane's VC-3 status change event, one global event
+bit per lane. The hit does not raise it.
+
+.. list-table:: VC-3 trace tables
+   :header-rows: 1
+
+   * - Table
+     - Index
+     - Contents
+   * - ``TBL_VC3_J1_TX``
+     - Group, byte 0 to 63
+     - Transmit trace, two banks, reset 0x00
+   * - ``TBL_VC3_J1_EXP``
+     - Lane, TUG-3, byte 0 to 63
+     - Expected trace, two banks, reset 0x00
+   * - ``TBL_VC3_J1_RX``
+     - Lane, TUG-3, byte 0 to 63
+     - Accepted trace, read only, with the accepted and 64-byte flags, as ``TBL_J1_RX``
+
+A read of byte 0 of ``TBL_VC3_J1_RX`` fixes the trace that later reads of bytes 1 to 63 of the same TU-3
+return, until byte 0 of any TU-3 is read again, as for ``TBL_J1_RX``.
+
+While a group is in E3 or DS3 mode, entry 21g of ``TBL_MAPPER`` holds the group's ingress loss and its slip
+count modulo 256, updated once per frame, and the entries of its other slots keep their last values. Entry 21g
+of ``TBL_DESYNC`` holds the group's ``ais``, ``acq``, ``lane`` and ``avail`` fields with the meaning they have
+for an E1, and the period field as given in :doc:`units/desync`. The other entries of the group read as zero.
+
+The counter RAM gains, for each lane and TUG-3, a B3 error counter and a received G1 REI counter, each added
+to once per frame. Group switches count as SNCP switches, and group slips as mapper or desynchronizer slips,
+in the existing counters and events.
+
+Resets of the group paths
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A transmit reset alone returns all groups to E1 mode, all TUG-3s to TUG-2s on all sides and all group entries
+to their reset values, and the block comes out of reset as the release 1.0 block. Both group time bases and
+their accumulators are held at zero while the domain is in reset and start from zero, as the TTB does. The
+group and TUG-3 tables answer no access until the VC-12 cross-connect has finished its clear, and an access in
+the first cycle after the reset completes after the clear.
+
+A receive reset alone makes its line look like a line with LOS. The TU-3s in VC-4s sourced from that line go
+to TU-3 AIS at once through slot AIS, which is SF on that copy and sets G1 RDI for each group that selects it.
+A group with a healthy other copy moves to it, and one without carries all-ones. When the line returns, each
+TU-3 leaves AIS at an NDF or three equal new pointers, and the group resumes once its store holds the centre
+fill of bytes written after the defect. No byte written before the reset leaves after it. The group
+configuration is held in the transmit domain and is not changed by a receive reset.
+
+E3 and DS3 targets
+~~~~~~~~~~~~~~~~~~
+
+These figures are requirements of the block for groups in E3 and DS3 mode. Each is measured in the tributary's
+UI. Pointer activity is any TU-3 pointer adjustment or NDF, any AU-4 adjustment of the carrying VC-4 (those
+that the block's pointer generator makes for a line offset included), and any SNCP hand-over or MSP switch.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Requirement
+   * - Bit integrity
+     - Every E3 or DS3 bit that enters leaves exactly once and in order while the path is free of defects.
+   * - Pointer leak
+     - With the leak at its fastest setting, a single TU-3 pointer adjustment reaches the output as phase
+       steps of at most 1/8 UI and is absorbed within 64 frames.
+   * - Jitter
+     - Without pointer activity, and with tributary offsets up to 20 ppm, output phase stays within 0.25 UI
+       peak-to-peak over any 32 frames.
+   * - Protection
+     - The SNCP selector of a group moves within 1 frame of the defect being declared, and the tributary
+       resumes within 8 frames.
+   * - BIP and REI counts
+     - The B3 and G1 REI counts of each VC-3 match the model frame for frame.

@@ -1,0 +1,137 @@
+module cpd_mapper_c3_tb
+  import cpd_pkg::*;
+(
+    input  logic                                                           clk,
+    input  logic                                                           rst_n,
+    input  logic [  $bits(cpd_tx_time_t)+E1_W+1+8+STAMP_W-1:0]             in_bits,
+    input  logic [                                        7:0]             loss_rotations,
+    input  logic [                            TRIB_GROUPS-1:0][       1:0] group_mode,
+    input  logic                                                           commit,
+    input  logic [                                  TUG3S-1:0]             tug3_tu3,
+    input  logic [                                  TUG3S-1:0]             add_valid,
+    input  logic [                                  TUG3S-1:0][TUG3_W-1:0] add_group,
+    input  logic [                                  TUG3S-1:0][       1:0] add_mode,
+    input  logic                                                           j1_len64,
+    input  logic [                                  TUG3S-1:0][       3:0] g1_rei,
+    input  logic [                                  TUG3S-1:0]             g1_rdi,
+    output logic [$bits(cpd_tx_beat_t)+1+TUG3_W+1+2*TTB_W-1:0]             out_bits
+);
+
+  localparam int unsigned WCNT_W = 10;
+  localparam int unsigned FRESH_W = 6;
+  localparam int unsigned ING_W = E1_W + 1 + 8 + STAMP_W;
+
+  cpd_tx_time_t                       tm;
+  logic             [      ING_W-1:0] ing_bits;
+  ttb_t                               gtb_e3;
+  ttb_t                               gtb_ds3;
+  cpd_trib_mode_e   [TRIB_GROUPS-1:0] mode;
+  cpd_tug3_struct_e [      TUG3S-1:0] tug3_struct;
+  cpd_trib_mode_e   [      TUG3S-1:0] tug3_mode;
+
+  assign tm       = cpd_tx_time_t'(in_bits[ING_W+:$bits(cpd_tx_time_t)]);
+  assign ing_bits = in_bits[ING_W-1:0];
+
+  always_comb begin
+    for (int g = 0; g < int'(TRIB_GROUPS); g++) mode[g] = cpd_trib_mode_e'(group_mode[g]);
+    for (int t = 0; t < int'(TUG3S); t++) begin
+      tug3_struct[t] = cpd_tug3_struct_e'(tug3_tu3[t]);
+      tug3_mode[t]   = cpd_trib_mode_e'(add_mode[t]);
+    end
+  end
+
+  cpd_group_time u_time (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .gtb_e3_o (gtb_e3),
+      .gtb_ds3_o(gtb_ds3)
+  );
+
+  logic                 grp_rd_en;
+  logic   [ TUG3_W-1:0] grp_rd_group;
+  logic   [ WCNT_W-1:0] grp_rd_byte;
+  logic   [ WCNT_W-1:0] grp_wcnt;
+  stamp_t               grp_stamp;
+  logic                 grp_loss;
+  logic   [FRESH_W-1:0] grp_fresh;
+  logic   [       15:0] grp_window;
+
+  cpd_mapper_group #(
+      .WCNT_W (WCNT_W),
+      .FRESH_W(FRESH_W)
+  ) u_group (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .loss_rotations_i(loss_rotations),
+      .mode_i          (mode),
+      .commit_i        (commit),
+      .trib_slot_i     (ing_bits[ING_W-1-:E1_W]),
+      .trib_valid_i    (ing_bits[8+STAMP_W]),
+      .trib_data_i     (ing_bits[STAMP_W+:8]),
+      .trib_stamp_i    (ing_bits[STAMP_W-1:0]),
+      .rd_en_i         (grp_rd_en),
+      .rd_group_i      (grp_rd_group),
+      .rd_byte_i       (grp_rd_byte),
+      .rd_wcnt_o       (grp_wcnt),
+      .rd_stamp_o      (grp_stamp),
+      .rd_loss_o       (grp_loss),
+      .rd_fresh_o      (grp_fresh),
+      .rd_window_o     (grp_window)
+  );
+
+  logic               j1_rd_en;
+  tug3_t              j1_rd_tug3;
+  logic         [5:0] j1_rd_pos;
+  byte_t              j1_rd_data;
+  cpd_tx_beat_t       beat;
+  logic               tu3;
+  tug3_t              tug3;
+  logic               slip;
+
+  cpd_mapper_c3 #(
+      .WCNT_W (WCNT_W),
+      .FRESH_W(FRESH_W)
+  ) u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .tm_i          (tm),
+      .gtb_e3_i      (gtb_e3),
+      .gtb_ds3_i     (gtb_ds3),
+      .tug3_struct_i (tug3_struct),
+      .add_valid_i   (add_valid),
+      .add_group_i   (add_group),
+      .add_mode_i    (tug3_mode),
+      .j1_len64_i    (j1_len64),
+      .g1_rei_i      (g1_rei),
+      .g1_rdi_i      (g1_rdi),
+      .grp_rd_en_o   (grp_rd_en),
+      .grp_rd_group_o(grp_rd_group),
+      .grp_rd_byte_o (grp_rd_byte),
+      .grp_wcnt_i    (grp_wcnt),
+      .grp_stamp_i   (grp_stamp),
+      .grp_loss_i    (grp_loss),
+      .grp_fresh_i   (grp_fresh),
+      .grp_window_i  (grp_window),
+      .j1_rd_en_o    (j1_rd_en),
+      .j1_rd_tug3_o  (j1_rd_tug3),
+      .j1_rd_pos_o   (j1_rd_pos),
+      .j1_rd_data_i  (j1_rd_data),
+      .beat_o        (beat),
+      .tu3_o         (tu3),
+      .tug3_o        (tug3),
+      .slip_o        (slip)
+  );
+
+  // trace table stand-in, one cycle to answer; byte 0 of a trace carries the frame start marker
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      j1_rd_data <= '0;
+    end else if (j1_rd_en) begin
+      j1_rd_data <= (j1_rd_pos == '0) ? {1'b1, 7'(int'(j1_rd_tug3) * 37)} :
+          {1'b0, 7'(int'(j1_rd_tug3) * 19 + int'(j1_rd_pos) * 5 + 32)};
+    end
+  end
+
+  assign out_bits = {beat, tu3, tug3, slip, gtb_e3, gtb_ds3};
+
+endmodule

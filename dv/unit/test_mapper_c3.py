@@ -1,0 +1,641 @@
+"""Unit test of the E3 and DS3 add side: group time bases, group ingress and the C-3 builder."""
+
+import bisect
+import os
+import random
+import sys
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge
+
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
+
+N = int(os.environ.get("CPD_N", "1"))
+
+
+def clog2(x):
+    return (x - 1).bit_length()
+
+
+E1S = 63 * N
+COLS = 270 * N
+SOH_COLS = 9 * N
+FRAME = 9 * COLS
+E1_W = clog2(E1S)
+COL_W = clog2(COLS)
+SLOT_W = clog2(N) if N > 1 else 1
+TUG3S = 3 * N
+TUG3_W = clog2(TUG3S) if TUG3S > 1 else 1
+MAP_LAT = 16
+RELEASE = 3
+ROTATION = 63 * N
+
+# group time bases, sixteenths of the tributary's own UI per cycle
+GTB_MOD = 405
+STEP = {"E3": 11456 // N, "DS3": 14912 // N}
+PER_FRAME = {"E3": 68736, "DS3": 89472}
+NOMINAL_BITS = {"E3": 4296, "DS3": 5592}
+MODE = {"E1": 0, "E3": 1, "DS3": 2}
+
+# builder figures from the unit's documentation
+CENTRE16 = 288 * 16
+BAND16 = 8
+DELTA_MAX = 4095
+TU3_PTR = 595
+TU3_OFFSETS = 765
+
+TM_FIELDS = [("fs", 1), ("row", 4), ("col", COL_W), ("slot", SLOT_W), ("mf", 2), ("frame", 16),
+             ("sec", 1), ("ttb", 16), ("ttb_tick", 1), ("trib_slot", E1_W)]
+BEAT_FIELDS = [("fs", 1), ("row", 4), ("col", COL_W), ("slot", SLOT_W), ("soh", 1), ("hptr", 1),
+               ("pl", 1), ("j1", 1), ("data", 8), ("au_ais", 1), ("squelch", 1), ("renew", 1),
+               ("mf_valid", 1), ("mf", 2), ("vc4_col", 9), ("vc4_row", 4), ("group", 2)]
+OUT_FIELDS = [("tu3", 1), ("tug3", TUG3_W), ("slip", 1), ("gtb_e3", 16), ("gtb_ds3", 16)]
+
+
+def pack(fields, values):
+    word = 0
+    for name, width in fields:
+        word = (word << width) | (values.get(name, 0) & ((1 << width) - 1))
+    return word
+
+
+def unpack(fields, word):
+    out = {}
+    for name, width in reversed(fields):
+        out[name] = word & ((1 << width) - 1)
+        word >>= width
+    return out
+
+
+TM_LOW_W = sum(width for _, width in TM_FIELDS[4:])
+POSITION = [pack(TM_FIELDS[:4], {"fs": int(f == 0), "row": f // COLS, "col": f % COLS, "slot": f % COLS % N})
+            << TM_LOW_W for f in range(FRAME)]
+
+
+def gtb(kind, cycle):
+    """Group time base in the cycle, zero in the first cycle after reset."""
+    return (max(0, cycle - RELEASE) * STEP[kind]) // GTB_MOD
+
+
+# C-3 bit plans after G.707 10.1.2: one code per bit, in transmission order.
+# I data, R fixed stuff, O overhead, C and c control bits of opportunities S and s.
+def ds3_plan():
+    byte = {"R": "RRRRRRRR", "I": "IIIIIIII", "X": "RRCIIIII", "Y": "CCRRRRRR", "Z": "CCRROORS"}
+    row = ["R", "R", "X"] + ["I"] * 25 + ["R", "Y"] + ["I"] * 26 + ["R", "Z"] + ["I"] * 26
+    assert len(row) == 84
+    return [[byte[b] for b in row] for _ in range(9)], 1, 1
+
+
+def e3_plan():
+    byte = {"R": "RRRRRRRR", "I": "IIIIIIII", "C": "RRRRRRCc", "A": "RRRRRRRS", "B": "sIIIIIII"}
+    rows = []
+    for r in range(9):
+        row = []
+        for block in range(4):
+            row += ["R", "I", "I", "I"] * 4 + ["R"]
+            if r % 3 == 2 and block == 3:
+                row += ["R", "A", "B", "I"]
+            else:
+                row += ["C" if block % 2 else "R", "I", "I", "I"]
+        assert len(row) == 84
+        rows.append([byte[b] for b in row])
+    return rows, 3, 2
+
+
+PLANS = {"DS3": ds3_plan(), "E3": e3_plan()}
+
+
+def demap_c3(kind, c3, errors, name):
+    """Data bits and opportunity use of each subframe of one C-3 (756 bytes), with layout checks."""
+    rows, rows_per_sub, opps = PLANS[kind]
+    subframes = []
+    for sub in range(9 // rows_per_sub):
+        codes = []
+        values = []
+        for r in range(sub * rows_per_sub, (sub + 1) * rows_per_sub):
+            for m in range(84):
+                byte = c3[r * 84 + m]
+                for i, code in enumerate(rows[r][m]):
+                    codes.append(code)
+                    values.append((byte >> (7 - i)) & 1)
+        use = []
+        bits = []
+        for o, (cc, sc) in enumerate((("C", "S"), ("c", "s"))[:opps]):
+            cbits = [v for c, v in zip(codes, values) if c == cc]
+            assert len(cbits) == 5
+            if len(set(cbits)) != 1:
+                errors.append(f"{name} subframe {sub}: C bits {cbits} not all equal")
+            use.append(sum(cbits) < 3)
+        for code, v in zip(codes, values):
+            if code == "I":
+                bits.append(v)
+            elif code in "Ss":
+                if use[0 if code == "S" else 1]:
+                    bits.append(v)
+            elif code in "RO" and v:
+                errors.append(f"{name} subframe {sub}: fixed bit set")
+                break
+        subframes.append((bits, tuple(use)))
+    return subframes
+
+
+def bip8(data):
+    out = 0
+    for b in data:
+        out ^= b
+    return out
+
+
+def trace_byte(t, pos):
+    return (0x80 | ((t * 37) & 0x7F)) if pos == 0 else ((t * 19 + pos * 5 + 32) & 0x7F)
+
+
+class Trib:
+    """E3 or DS3 on its own clock, times in sixteenths of its nominal UI on its group time base."""
+
+    def __init__(self, kind, ppm, phase, seed):
+        self.kind = kind
+        self.period = 16.0 / (1.0 + ppm * 1e-6)
+        self.phase = phase
+        self.rng = random.Random(seed)
+        self.data = []
+        self.next = 0
+        self.stop = None
+
+    def byte(self, n):
+        while len(self.data) <= n:
+            self.data.append(self.rng.randrange(256))
+        return self.data[n]
+
+    def stamp(self, n):
+        return int(self.phase + 8 * n * self.period) & 0xFFFF
+
+    def done(self, n):
+        return self.phase + 8 * (n + 1) * self.period
+
+    def arrived(self, time):
+        """Bits whose time has come by TIME, unwrapped."""
+        return (time - self.phase) / self.period
+
+    def bits(self, first_byte, count):
+        out = []
+        n = first_byte
+        while len(out) < count:
+            b = self.byte(n)
+            out += [(b >> (7 - i)) & 1 for i in range(8)]
+            n += 1
+        return out[:count]
+
+
+class Bench:
+    def __init__(self, dut, seed, modes, tribs):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.cycle = 0
+        self.offset = self.rng.randrange(E1S)
+        self.modes = modes
+        self.tribs = tribs
+        self.queue = {g: [] for g in tribs}
+        self.accepted = {g: [] for g in tribs}
+        self.delays = []
+        self.glitch = {}
+        self.events = {}
+        self.out = []
+        self.cfg = {}
+        self.cfg_frames = {}
+        self.g1 = {}
+        self.g1_log = []
+        self.commit_at = set()
+        self.aligned = False
+
+    def at(self, cycle, action):
+        self.events.setdefault(cycle, []).append(action)
+
+    def set_cfg(self, tug3, tu3, group=None):
+        """TUG-3 configuration from the next frame start on."""
+        self.cfg[tug3] = (tu3, group)
+
+    def drive_cfg(self):
+        dut = self.dut
+        dut.tug3_tu3.value = sum(int(self.cfg.get(t, (0, None))[0]) << t for t in range(TUG3S))
+        dut.add_valid.value = sum(int(self.cfg.get(t, (0, None))[1] is not None) << t for t in range(TUG3S))
+        dut.add_group.value = sum((self.cfg.get(t, (0, None))[1] or 0) << (TUG3_W * t) for t in range(TUG3S))
+        mode = [MODE[self.modes[self.cfg[t][1]]] if self.cfg.get(t, (0, None))[1] is not None else 0
+                for t in range(TUG3S)]
+        dut.add_mode.value = sum(m << (2 * t) for t, m in enumerate(mode))
+        dut.group_mode.value = sum(MODE[self.modes[g]] << (2 * g) for g in range(TUG3S))
+
+    def drive_g1(self):
+        dut = self.dut
+        dut.g1_rei.value = sum(self.g1.get(t, (0, 0))[0] << (4 * t) for t in range(TUG3S))
+        dut.g1_rdi.value = sum(self.g1.get(t, (0, 0))[1] << t for t in range(TUG3S))
+        self.g1_log.append((self.cycle, dict(self.g1)))
+
+    def timing(self, cycle):
+        fpos = cycle % FRAME
+        frame = cycle // FRAME
+        low = pack(TM_FIELDS[4:], {"mf": frame % 4, "frame": frame & 0xFFFF, "trib_slot": cycle % E1S,
+                                   "ttb": (cycle * 2048 // N) // 1215})
+        return POSITION[fpos] | low
+
+    def ingress(self, cycle):
+        slot = (cycle + self.offset) % E1S
+        group = slot // 21
+        if cycle < RELEASE:
+            return pack_ing(slot, 0, 0, 0)
+        if cycle in self.glitch:
+            # a visit with a broken slot number carries a byte that belongs to nothing
+            return pack_ing(self.glitch[cycle], 1, 0xA5, self.rng.randrange(1 << 16))
+        if self.modes[group] == "E1":
+            if self.rng.random() < 0.5:
+                return pack_ing(slot, 1, self.rng.randrange(256), self.rng.randrange(1 << 16))
+            return pack_ing(slot, 0, 0, 0)
+        if slot == 0 and cycle >= RELEASE + TUG3S:
+            self.aligned = True
+        src = self.tribs[group]
+        now = (cycle - RELEASE) * STEP[src.kind] / GTB_MOD
+        queue = self.queue[group]
+        while now >= src.done(src.next):
+            arrival = RELEASE + int(src.done(src.next) * GTB_MOD / STEP[src.kind]) + 1
+            # bytes before the engine takes up the slot count, or while the tributary is stopped, are lost
+            if self.aligned and (src.stop is None or not (src.stop[0] <= arrival < src.stop[1])):
+                queue.append((src.next, arrival))
+            src.next += 1
+        if queue and (self.rng.random() < 0.9 or cycle - queue[0][1] > 30):
+            n, arrival = queue.pop(0)
+            self.delays.append(cycle - arrival)
+            self.accepted[group].append((n, cycle))
+            return pack_ing(slot, 1, src.byte(n), src.stamp(n))
+        return pack_ing(slot, 0, 0, 0)
+
+    async def run(self, cycles):
+        dut = self.dut
+        ing_w = E1_W + 1 + 8 + 16
+        for _ in range(cycles):
+            await FallingEdge(dut.clk)
+            cycle = self.cycle
+            self.out.append(int(dut.out_bits.value) if cycle >= RELEASE else 0)
+            if cycle == RELEASE:
+                dut.rst_n.value = 1
+            if cycle % FRAME == FRAME - 50:
+                self.cfg_frames[cycle // FRAME + 1] = dict(self.cfg)
+                self.drive_cfg()
+            for action in self.events.pop(cycle, []):
+                action(self)
+            dut.commit.value = int(cycle in self.commit_at)
+            dut.in_bits.value = (self.timing(cycle) << ing_w) | self.ingress(cycle)
+            self.cycle += 1
+
+
+def pack_ing(slot, valid, data, stamp):
+    return (((slot << 1 | valid) << 8 | data) << 16) | stamp
+
+
+async def start(dut, seed, modes, tribs, loss_rotations=4, len64=0):
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    bench = Bench(dut, seed, modes, tribs)
+    dut.rst_n.value = 0
+    dut.in_bits.value = 0
+    dut.commit.value = 0
+    dut.loss_rotations.value = loss_rotations
+    dut.j1_len64.value = len64
+    bench.len64 = len64
+    bench.cfg_frames[0] = {}
+    bench.drive_cfg()
+    bench.drive_g1()
+    return bench
+
+
+# checks
+
+class Vc3:
+    def __init__(self, frame, data, cycles):
+        self.frame = frame
+        self.data = data
+        self.cycles = cycles
+
+
+def collect(bench, errors):
+    """Check positions and labels of every beat and gather the TUG-3 bytes per frame."""
+    tug = [dict() for _ in range(TUG3S)]
+    for o, word in enumerate(bench.out):
+        c = o - MAP_LAT
+        if c < RELEASE:
+            continue
+        low = unpack(OUT_FIELDS, word & ((1 << (sum(w for _, w in OUT_FIELDS))) - 1))
+        for kind, name in (("E3", "gtb_e3"), ("DS3", "gtb_ds3")):
+            if low[name] != gtb(kind, o) & 0xFFFF:
+                errors.append(f"cycle {o}: {name} {low[name]} expected {gtb(kind, o) & 0xFFFF}")
+        b = unpack(BEAT_FIELDS, word >> sum(w for _, w in OUT_FIELDS))
+        fpos = c % FRAME
+        frame = c // FRAME
+        row, col = divmod(fpos, COLS)
+        if (b["row"], b["col"], b["slot"], b["fs"]) != (row, col, col % N, int(fpos == 0)):
+            errors.append(f"cycle {o}: position {b['row']},{b['col']} expected {row},{col}")
+            continue
+        if col < SOH_COLS:
+            if b["pl"] or b["data"] or b["soh"] != int(row != 3) or b["hptr"] != int(row == 3) or low["tu3"]:
+                errors.append(f"cycle {o}: overhead byte flags or data wrong")
+            continue
+        vcol = (col - SOH_COLS) // N
+        slot = col % N
+        if not b["pl"] or b["vc4_col"] != vcol or b["vc4_row"] != row or b["j1"] != int(vcol == 0 and row == 0) \
+                or not b["mf_valid"] or b["mf"] != frame % 4:
+            errors.append(f"cycle {o}: payload labels wrong")
+        if vcol < 3:
+            if b["data"] or low["tu3"]:
+                errors.append(f"cycle {o}: VC-4 column {vcol} carries {b['data']:#x}")
+            continue
+        t = 3 * slot + (vcol - 3) % 3
+        j = (vcol - 3) // 3
+        tu3 = bench.cfg_frames.get(frame, {}).get(t, (0, None))[0]
+        if low["tug3"] != t or low["tu3"] != int(bool(tu3)):
+            errors.append(f"cycle {o}: TUG-3 {low['tug3']} tu3 {low['tu3']}, expected {t} {int(bool(tu3))}")
+        if low["slip"]:
+            errors.append(f"cycle {o}: slip")
+        tug[t].setdefault(frame, {})[(row, j)] = (b["data"], c)
+    return tug
+
+
+def pointer_check(bench, t, frames, errors):
+    """Pointer, NDF and fixed stuff of TUG-3 column 0; VC-3s located through the pointer."""
+    vcs = []
+    equipped_before = None
+    for f in sorted(frames):
+        cells = frames[f]
+        if len(cells) != 86 * 9:
+            continue
+        cfg = bench.cfg_frames.get(f, {}).get(t, (0, None))
+        if not cfg[0]:
+            equipped_before = None
+            continue
+        h1, h2, h3 = cells[(0, 0)][0], cells[(1, 0)][0], cells[(2, 0)][0]
+        ndf, ss, ptr = h1 >> 4, (h1 >> 2) & 3, ((h1 & 3) << 8) | h2
+        new = cfg[1] is not None and cfg[1] != equipped_before
+        want_ndf = 0b1001 if new else 0b0110
+        if ndf != want_ndf or ss != 0b10 or ptr != TU3_PTR or h3 != 0:
+            errors.append(f"TUG-3 {t} frame {f}: H1 {h1:#x} H2 {h2:#x} H3 {h3:#x}, NDF expected {want_ndf:04b}")
+        equipped_before = cfg[1]
+        for r in range(3, 9):
+            if cells[(r, 0)][0] != 0:
+                errors.append(f"TUG-3 {t} frame {f}: fixed stuff row {r} is {cells[(r, 0)][0]:#x}")
+        data, cycles = [], []
+        for i in range(TU3_OFFSETS):
+            absolute = ptr + i
+            off = absolute % TU3_OFFSETS
+            row = 2 + off // 85
+            frame = f + absolute // TU3_OFFSETS + row // 9
+            cell = frames.get(frame, {}).get((row % 9, 1 + off % 85))
+            if cell is None:
+                break
+            data.append(cell[0])
+            cycles.append(cell[1])
+        if len(data) == TU3_OFFSETS:
+            vcs.append(Vc3(f + (ptr + 0) // TU3_OFFSETS + (2 + ptr % TU3_OFFSETS // 85) // 9, data, cycles))
+    return vcs
+
+
+def g1_at(bench, t, cycle):
+    value = (0, 0)
+    for c, g1 in bench.g1_log:
+        if c <= cycle:
+            value = g1.get(t, (0, 0))
+    return value
+
+
+def poh_check(bench, t, vcs, errors, equipped):
+    """POH of every VC-3: B3 of the previous one, C2, J1 sequence, G1, and zero F2 to N1."""
+    prev = None
+    for vc in vcs:
+        poh = [vc.data[85 * r] for r in range(9)]
+        name = f"TUG-3 {t} VC-3 of frame {vc.frame}"
+        if prev is not None and prev.frame + 1 == vc.frame and poh[1] != bip8(prev.data):
+            errors.append(f"{name}: B3 {poh[1]:#x} expected {bip8(prev.data):#x}")
+        prev = vc
+        if not equipped(vc.frame):
+            if any(b for i, b in enumerate(vc.data) if i != 85):
+                errors.append(f"{name}: unequipped VC-3 not all zero")
+            continue
+        pos = (vc.frame - 1) % (64 if bench.len64 else 16)
+        want = [trace_byte(t, pos), poh[1], 0x04]
+        rei, rdi = g1_at(bench, t, vc.cycles[85 * 3])
+        want.append((rei << 4) | (rdi << 3))
+        want += [0] * 5
+        if poh != want:
+            errors.append(f"{name}: POH {[hex(b) for b in poh]} expected {[hex(b) for b in want]}")
+
+
+def c3_bytes(vc):
+    return [vc.data[85 * r + 1 + m] for r in range(9) for m in range(84)]
+
+
+def find(hay, needle, start=0):
+    n = len(needle)
+    for i in range(start, len(hay) - n + 1):
+        if hay[i:i + n] == needle:
+            return i
+    return -1
+
+
+def data_check(bench, t, group, vcs, errors, first_frame, name):
+    """Every bit of the tributary once and in order, decisions as the fill rule gives, AIS while lost."""
+    src = bench.tribs[group]
+    kind = src.kind
+    _, rows_per_sub, _ = PLANS[kind]
+    fixed = 1431 if kind == "E3" else 621
+    accepted = bench.accepted[group]
+    offered = [c for _, c in accepted]
+    runs = []
+    current = None
+    checked = 0
+    for vc in vcs:
+        if vc.frame < first_frame:
+            continue
+        checked += 1
+        subframes = demap_c3(kind, c3_bytes(vc), errors, f"{name} frame {vc.frame}")
+        if current is None and all(all(bits) for bits, _ in subframes):
+            total = sum(len(bits) for bits, _ in subframes)
+            if total != NOMINAL_BITS[kind]:
+                errors.append(f"{name} frame {vc.frame}: all-ones VC-3 with {total} bits, not nominal")
+            runs.append(("ais", vc.frame))
+            continue
+        for sub, (bits, use) in enumerate(subframes):
+            if len(bits) != fixed + sum(use):
+                errors.append(f"{name} frame {vc.frame} subframe {sub}: {len(bits)} bits for {use}")
+            if current is None:
+                if all(bits):
+                    continue
+                # a run starts at a re-centred subframe and takes its place in the stream from its first bits
+                first = accepted[0][0]
+                stream = src.bits(first, 8 * (accepted[-1][0] - first + 1))
+                at = find(stream, bits[:128])
+                if at < 0:
+                    errors.append(f"{name} frame {vc.frame}: first bits of a run not in the tributary stream")
+                    return runs
+                current = {"next": first * 8 + at, "start": first * 8 + at, "bits": 0, "fill": []}
+                runs.append(("data", vc.frame, current))
+            elif current["bits"]:
+                # the fill rule of the documentation, from the bytes the bench offered
+                cycle = vc.cycles[85 * sub * rows_per_sub + 1]
+                visible = bisect.bisect_right(offered, cycle + 3)
+                last = accepted[visible - 1][0]
+                age = (gtb(kind, cycle) - src.stamp(last)) & 0xFFFF
+                delta = 0 if age >= 0x8000 else min(age, DELTA_MAX)
+                err = 128 * last + delta - 16 * current["next"] - CENTRE16
+                want = (err >= 0,) if kind == "DS3" else (err > BAND16, err >= -BAND16)
+                if use != want:
+                    errors.append(f"{name} frame {vc.frame} subframe {sub}: decision {use}, error {err} "
+                                  f"gives {want}")
+                true_time = (cycle - RELEASE) * STEP[kind] / GTB_MOD
+                current["fill"].append(src.arrived(true_time) - current["next"])
+            expect = src.bits(current["next"] // 8, len(bits) + 8)[current["next"] % 8:][:len(bits)]
+            if bits != expect:
+                bad = next(i for i in range(len(bits)) if bits[i] != expect[i])
+                if all(bits[bad:]):
+                    # the tributary stopped here and the rest is ones
+                    current["next"] += bad
+                    current["bits"] += bad
+                    current = None
+                    runs.append(("stop", vc.frame))
+                    continue
+                errors.append(f"{name} frame {vc.frame} subframe {sub}: bit {bad} differs from the stream")
+                return runs
+            current["next"] += len(bits)
+            current["bits"] += len(bits)
+    if checked < 4:
+        errors.append(f"{name}: too few VC-3s to check")
+    for run in runs:
+        if run[0] == "data" and run[2]["fill"]:
+            fills = run[2]["fill"]
+            if min(fills) < 288 - 2 or max(fills) > 288 + 2:
+                errors.append(f"{name}: fill {min(fills):.1f} to {max(fills):.1f} bits outside 286 to 290")
+            bench.dut._log.info(f"{name}: run from frame {run[1]}, {run[2]['bits']} bits, "
+                                f"fill {min(fills):.2f} to {max(fills):.2f} bits")
+    return runs
+
+
+def gtb_check(bench, errors):
+    """Exact advance of both time bases over every whole frame."""
+    frames = len(bench.out) // FRAME
+    for kind, name in (("E3", "gtb_e3"), ("DS3", "gtb_ds3")):
+        shift = 16 if kind == "E3" else 0
+        for f in range(1, frames):
+            if (f + 1) * FRAME >= len(bench.out):
+                break
+            a = (bench.out[f * FRAME] >> shift) & 0xFFFF
+            b = (bench.out[(f + 1) * FRAME] >> shift) & 0xFFFF
+            if (b - a) & 0xFFFF != PER_FRAME[kind] & 0xFFFF:
+                errors.append(f"{name}: frame {f} advanced {(b - a) & 0xFFFF}")
+
+
+def report(dut, errors):
+    for e in errors[:40]:
+        dut._log.error(e)
+    assert not errors, f"{len(errors)} errors"
+
+
+@cocotb.test()
+async def c3_traffic(dut):
+    """E3 at -20 ppm and DS3 at +20 ppm, an idle E1 group, an unequipped TU-3, loss and recovery."""
+    assert N == 1
+    modes = {0: "E3", 1: "DS3", 2: "E1"}
+    tribs = {0: Trib("E3", -20.0, 700.3, 11), 1: Trib("DS3", 20.0, 1300.7, 12)}
+    bench = await start(dut, 5, modes, tribs)
+    bench.set_cfg(0, 1, 1)
+    bench.set_cfg(1, 1, 0)
+    bench.set_cfg(2, 1, None)
+    bench.g1 = {0: (3, 0), 1: (0, 1)}
+
+    def change_g1(b):
+        b.g1 = {0: (8, 1), 1: (5, 0)}
+        b.drive_g1()
+
+    bench.at(6 * FRAME + 100, change_g1)
+    bench.at(20 * FRAME - 500, lambda b: b.set_cfg(2, 0, None))
+    # slot breaks on the first visit of the DS3 group and on the last visit of the E3 group
+    first_ds3 = next(c for c in range(9 * FRAME, 10 * FRAME) if (c + bench.offset) % E1S == 21)
+    last_e3 = next(c for c in range(11 * FRAME, 12 * FRAME) if (c + bench.offset) % E1S == 20)
+    bench.glitch = {first_ds3: 40, last_e3: 50}
+    stop = (12 * FRAME + 500, 15 * FRAME + 1000)
+    tribs[0].stop = stop
+    frames = 26
+    await bench.run(frames * FRAME + MAP_LAT + 1)
+
+    errors = []
+    if max(bench.delays) > ROTATION + 20:
+        errors.append(f"bench offered a byte {max(bench.delays)} cycles after its last bit")
+    tug = collect(bench, errors)
+    gtb_check(bench, errors)
+    for t, group in ((0, 1), (1, 0)):
+        vcs = pointer_check(bench, t, tug[t], errors)
+        poh_check(bench, t, vcs, errors, lambda f: True)
+        runs = data_check(bench, t, group, vcs, errors, 2, f"TUG-3 {t} {modes[group]}")
+        kinds = [r[0] for r in runs]
+        if t == 1:
+            # every VC-3 inside the stop after the loss is AIS, and data resumes with fresh bytes
+            ais = [r[1] for r in runs if r[0] == "ais"]
+            data = [r for r in runs if r[0] == "data"]
+            restart = next(n for n, c in bench.accepted[0] if c >= stop[1])
+            restart_frame = next(c for n, c in bench.accepted[0] if c >= stop[1]) // FRAME
+            inside = [f for f in range(frames) if f * FRAME >= stop[0] + 8 * ROTATION and (f + 1) * FRAME <= stop[1]]
+            if not inside or any(f not in ais for f in inside) or min(ais) < stop[0] // FRAME or \
+                    max(ais) > restart_frame or len(data) != 2:
+                errors.append(f"E3 loss and recovery: runs {kinds}")
+            elif data[1][2]["start"] < 8 * restart:
+                errors.append("E3 recovery sends bits from before the restart")
+            elif data[1][1] > restart_frame + 2:
+                errors.append(f"E3 recovery in frame {data[1][1]}, restart in frame {restart_frame}")
+        elif kinds.count("data") != 1 or "ais" in kinds:
+            errors.append(f"DS3 runs {kinds}")
+    vcs = pointer_check(bench, 2, tug[2], errors)
+    poh_check(bench, 2, vcs, errors, lambda f: False)
+    if len(vcs) < 10:
+        errors.append("too few unequipped VC-3s")
+    report(dut, errors)
+
+
+@cocotb.test()
+async def c3_equip(dut):
+    """E3 at +20 ppm and DS3 at 0 ppm, a TU-3 equipped late, 64-byte traces."""
+    assert N == 1
+    modes = {0: "DS3", 1: "E1", 2: "E3"}
+    tribs = {0: Trib("DS3", 0.0, 200.0, 21), 2: Trib("E3", 20.0, 3.5, 22)}
+    bench = await start(dut, 9, modes, tribs, len64=1)
+    bench.set_cfg(0, 1, 2)
+    bench.set_cfg(1, 1, None)
+    bench.at(8 * FRAME - 500, lambda b: b.set_cfg(1, 1, 0))
+    frames = 16
+    await bench.run(frames * FRAME + MAP_LAT + 1)
+
+    errors = []
+    tug = collect(bench, errors)
+    gtb_check(bench, errors)
+    vcs = pointer_check(bench, 0, tug[0], errors)
+    poh_check(bench, 0, vcs, errors, lambda f: True)
+    runs = data_check(bench, 0, 2, vcs, errors, 2, "TUG-3 0 E3")
+    if [r[0] for r in runs] != ["data"]:
+        errors.append(f"E3 runs {[r[0] for r in runs]}")
+    vcs = pointer_check(bench, 1, tug[1], errors)
+    poh_check(bench, 1, vcs, errors, lambda f: f >= 8)
+    runs = data_check(bench, 1, 0, vcs, errors, 8, "TUG-3 1 DS3")
+    if [r[:2] for r in runs][:1] != [("data", 8)]:
+        errors.append(f"DS3 equipped in frame 8: runs {[r[:2] for r in runs]}")
+    report(dut, errors)
+
+
+def _run(testcase):
+    import cpd_sim
+    sources = cpd_sim.rtl_files("mapper/cpd_mapper_group.sv", "mapper/cpd_mapper_c3.sv") + \
+        [Path(__file__).resolve().parent / "cpd_mapper_c3_tb.sv"]
+    cpd_sim.run("cpd_mapper_c3_tb", sources, "test_mapper_c3", f"mapper_c3_{testcase}", n=1, seed=3,
+                testcase=testcase, test_dir=Path(__file__).resolve().parent, public=[])
+
+
+def test_mapper_c3_traffic():
+    _run("c3_traffic")
+
+
+def test_mapper_c3_equip():
+    _run("c3_equip")

@@ -1,0 +1,633 @@
+module cpd_mapper_c3
+  import cpd_pkg::*;
+#(
+    parameter int unsigned WCNT_W = 10,
+    parameter int unsigned WORDS = 16,
+    parameter int unsigned FRESH_W = 6,
+    parameter int unsigned RD_W = WCNT_W + 3
+) (
+    input  logic                                       clk,
+    input  logic                                       rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // only position, multiframe phase and frame start of the timing are used
+    input  cpd_tx_time_t                               tm_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  ttb_t                                       gtb_e3_i,
+    input  ttb_t                                       gtb_ds3_i,
+    input  cpd_tug3_struct_e [  TUG3S-1:0]             tug3_struct_i,
+    input  logic             [  TUG3S-1:0]             add_valid_i,
+    input  logic             [  TUG3S-1:0][TUG3_W-1:0] add_group_i,
+    input  cpd_trib_mode_e   [  TUG3S-1:0]             add_mode_i,
+    input  logic                                       j1_len64_i,
+    input  logic             [  TUG3S-1:0][       3:0] g1_rei_i,
+    input  logic             [  TUG3S-1:0]             g1_rdi_i,
+    output logic                                       grp_rd_en_o,
+    output logic             [ TUG3_W-1:0]             grp_rd_group_o,
+    output logic             [ WCNT_W-1:0]             grp_rd_byte_o,
+    input  logic             [ WCNT_W-1:0]             grp_wcnt_i,
+    input  stamp_t                                     grp_stamp_i,
+    input  logic                                       grp_loss_i,
+    input  logic             [FRESH_W-1:0]             grp_fresh_i,
+    input  logic             [       15:0]             grp_window_i,
+    output logic                                       j1_rd_en_o,
+    output tug3_t                                      j1_rd_tug3_o,
+    output logic             [        5:0]             j1_rd_pos_o,
+    input  byte_t                                      j1_rd_data_i,
+    output cpd_tx_beat_t                               beat_o,
+    output logic                                       tu3_o,
+    output tug3_t                                      tug3_o,
+    output logic                                       slip_o
+);
+
+  localparam int unsigned LOG2N = (N > 1) ? $clog2(N) : 0;
+  localparam int unsigned BUILD_STAGES = 7;
+  localparam int unsigned TUG3_COL_W = 7;
+  localparam int unsigned FILL_W = WCNT_W + 7;
+  localparam int unsigned DELTA_W = 12;
+
+  // fixed TU-3 pointer, J1 in row 0 next to the pointer column
+  localparam logic [TU3_PTR_W-1:0] TU_PTR = TU3_PTR_W'(TU3_ALIGNED_PTR);
+  localparam logic [1:0] TU3_SS = 2'b10;
+
+  // store centre at the decision, in bits and in sixteenths of a UI
+  localparam int unsigned CENTRE_BITS = 288;
+  localparam int unsigned CENTRE16 = CENTRE_BITS * 16;
+  localparam int unsigned BAND16 = 8;
+  localparam int unsigned DELTA_MAX = 4095;
+  localparam int unsigned STARVE16 = 3584;
+  localparam int unsigned RECENTRE_FRESH = 48;
+
+  typedef logic [TUG3_W-1:0] group_t;
+
+  typedef enum logic [4:0] {
+    K_NONE,
+    K_H1,
+    K_H2,
+    K_H3,
+    K_STUFF,
+    K_J1,
+    K_B3,
+    K_C2,
+    K_G1,
+    K_POH_ZERO,
+    K_R,
+    K_I,
+    K_X,
+    K_Y,
+    K_Z,
+    K_C,
+    K_A,
+    K_B
+  } c3_kind_e;
+
+  typedef struct packed {
+    cpd_pos_t              pos;
+    logic                  soh;
+    logic                  hptr;
+    logic                  pl;
+    vc4_col_t              col;
+    row_t                  row;
+    logic [1:0]            mf;
+    ttb_t                  gtb_e3;
+    ttb_t                  gtb_ds3;
+    logic                  tug;
+    tug3_t                 t;
+    logic [TUG3_COL_W-1:0] j;
+  } c3_pos_t;
+
+  typedef struct packed {
+    c3_pos_t    p;
+    logic       tu3;
+    logic       eq;
+    group_t     group;
+    logic       ds3;
+    c3_kind_e   kind;
+    logic       decide;
+    logic [1:0] nominal;
+    ttb_t       gtb;
+    logic [3:0] rei;
+    logic       rdi;
+  } c3_ctx_t;
+
+  // per-TUG-3 builder state
+  typedef struct packed {
+    logic            used;
+    group_t          group;
+    logic            ds3;
+    logic [RD_W-1:0] rd;
+    logic [1:0]      sdata;
+    logic            ais;
+    logic            starved;
+    byte_t           b3_acc;
+    byte_t           b3_prev;
+  } c3_state_t;
+
+  typedef struct packed {
+    cpd_tx_beat_t beat;
+    logic         tu3;
+    tug3_t        tug3;
+  } c3_out_t;
+
+  // data bits of a C-3 byte, always its last ones, and the bits it takes from the store
+  function automatic logic [3:0] kind_count(c3_kind_e kind, logic [1:0] sdata);
+    case (kind)
+      K_I:     return 4'd8;
+      K_X:     return 4'd5;
+      K_Z:     return {3'b000, sdata[0]};
+      K_A:     return {3'b000, sdata[1]};
+      K_B:     return sdata[0] ? 4'd8 : 4'd7;
+      default: return 4'd0;
+    endcase
+  endfunction
+
+  // justification control bits are 1 where the opportunity carries no data
+  function automatic byte_t kind_fixed(c3_kind_e kind, logic [1:0] sdata);
+    case (kind)
+      K_X:      return {2'b00, !sdata[0], 5'b00000};
+      K_Y, K_Z: return {!sdata[0], !sdata[0], 6'b000000};
+      K_C:      return {6'b000000, !sdata[1], !sdata[0]};
+      default:  return 8'h00;
+    endcase
+  endfunction
+
+  function automatic byte_t low_bits(byte_t bits, logic [3:0] count);
+    case (count)
+      4'd1:    return {7'b0000000, bits[7]};
+      4'd5:    return {3'b000, bits[7:3]};
+      4'd7:    return {1'b0, bits[7:1]};
+      4'd8:    return bits;
+      default: return 8'h00;
+    endcase
+  endfunction
+
+  function automatic byte_t low_mask(logic [3:0] count);
+    case (count)
+      4'd1:    return 8'h01;
+      4'd5:    return 8'h1F;
+      4'd7:    return 8'h7F;
+      4'd8:    return 8'hFF;
+      default: return 8'h00;
+    endcase
+  endfunction
+
+  // DS3 row, G.707 10.1.2.1: R R X 25I R Y 26I R Z 26I
+  function automatic c3_kind_e ds3_kind(logic [6:0] m);
+    if (m < 7'd2) return K_R;
+    if (m == 7'd2) return K_X;
+    if (m < 7'd28) return K_I;
+    if (m == 7'd28) return K_R;
+    if (m == 7'd29) return K_Y;
+    if (m < 7'd56) return K_I;
+    if (m == 7'd56) return K_R;
+    if (m == 7'd57) return K_Z;
+    return K_I;
+  endfunction
+
+  // E3 row, G.707 10.1.2.2: four blocks of 4 x (R 3I) R R|C 3I, the last row of a subframe ends R R A B I
+  function automatic c3_kind_e e3_kind(logic [6:0] m, logic last_row);
+    logic [6:0] u;
+    logic [1:0] block;
+    if (m < 7'd21) begin
+      block = 2'd0;
+      u     = m;
+    end else if (m < 7'd42) begin
+      block = 2'd1;
+      u     = m - 7'd21;
+    end else if (m < 7'd63) begin
+      block = 2'd2;
+      u     = m - 7'd42;
+    end else begin
+      block = 2'd3;
+      u     = m - 7'd63;
+    end
+    if (last_row && (block == 2'd3) && (u >= 7'd17)) begin
+      case (u)
+        7'd17:   return K_R;
+        7'd18:   return K_A;
+        7'd19:   return K_B;
+        default: return K_I;
+      endcase
+    end
+    if (u == 7'd17) return block[0] ? K_C : K_R;
+    if ((u == 7'd16) || (u[1:0] == 2'b00 && u < 7'd16)) return K_R;
+    return K_I;
+  endfunction
+
+  // stage 1, line position to VC-4 column
+  c3_pos_t             s1;
+  logic    [COL_W-1:0] col_group;
+
+  assign col_group = tm_i.pos.col >> LOG2N;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1 <= '0;
+    end else begin
+      s1         <= '0;
+      s1.pos     <= tm_i.pos;
+      s1.row     <= tm_i.pos.row;
+      s1.mf      <= tm_i.mf;
+      s1.gtb_e3  <= gtb_e3_i;
+      s1.gtb_ds3 <= gtb_ds3_i;
+      if (int'(tm_i.pos.col) >= int'(SOH_COLS)) begin
+        s1.pl  <= 1'b1;
+        s1.col <= vc4_col_t'(int'(col_group) - 9);
+      end else begin
+        s1.soh  <= (tm_i.pos.row != 4'd3);
+        s1.hptr <= (tm_i.pos.row == 4'd3);
+      end
+    end
+  end
+
+  // configuration of the frame, taken at its start
+  cpd_tug3_struct_e [TUG3S-1:0] cfg_struct_q;
+  logic             [TUG3S-1:0] cfg_valid_q;
+  group_t           [TUG3S-1:0] cfg_group_q;
+  cpd_trib_mode_e   [TUG3S-1:0] cfg_mode_q;
+  logic                         cfg_len64_q;
+  logic             [      5:0] trace_pos_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_struct_q <= {TUG3S{TUG3_TUG2}};
+      cfg_valid_q  <= '0;
+      cfg_group_q  <= '0;
+      cfg_mode_q   <= {TUG3S{TRIB_E1}};
+      cfg_len64_q  <= 1'b0;
+      trace_pos_q  <= 6'd63;
+    end else if (s1.pos.fs) begin
+      cfg_struct_q <= tug3_struct_i;
+      cfg_valid_q  <= add_valid_i;
+      cfg_group_q  <= add_group_i;
+      cfg_mode_q   <= add_mode_i;
+      cfg_len64_q  <= j1_len64_i;
+      trace_pos_q  <= (trace_pos_q + 1'b1) & (j1_len64_i ? 6'd63 : 6'd15);
+    end
+  end
+
+  // stage 2, TUG-3 and TUG-3 column; x / 3 = (171 x) >> 9 holds exactly for x below 258
+  c3_pos_t       s2;
+  logic    [8:0] s1_x;
+  logic    [6:0] s1_j;
+  logic    [1:0] s1_k;
+
+  assign s1_x = 9'(s1.col - vc4_col_t'(3));
+  assign s1_j = 7'((18'(s1_x) * 18'd171) >> 9);
+  assign s1_k = 2'(s1_x - 9'({s1_j, 1'b0}) - 9'(s1_j));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2 <= '0;
+    end else begin
+      s2     <= s1;
+      s2.tug <= s1.pl && (s1.col >= vc4_col_t'(3));
+      s2.t   <= tug3_t'({s1.pos.slot, 1'b0}) + tug3_t'(s1.pos.slot) + tug3_t'(s1_k);
+      s2.j   <= s1_j;
+    end
+  end
+
+  // stage 3, byte kind from the frame's configuration
+  c3_ctx_t        s3;
+  c3_ctx_t        s2_ctx;
+  logic     [6:0] s2_m;
+  logic           s2_last_row;
+  logic           s2_first_row;
+  c3_kind_e       s2_c3_kind;
+
+  assign s2_m = s2.j - 7'd2;
+  assign s2_last_row = (s2.row == 4'd2) || (s2.row == 4'd5) || (s2.row == 4'd8);
+  assign s2_first_row = (s2.row == 4'd0) || (s2.row == 4'd3) || (s2.row == 4'd6);
+  assign s2_c3_kind = (cfg_mode_q[s2.t] == TRIB_DS3) ? ds3_kind(s2_m) : e3_kind(s2_m, s2_last_row);
+
+  always_comb begin
+    s2_ctx       = '0;
+    s2_ctx.p     = s2;
+    s2_ctx.tu3   = s2.tug && (cfg_struct_q[s2.t] == TUG3_TU3);
+    s2_ctx.eq    = s2_ctx.tu3 && cfg_valid_q[s2.t] && (cfg_mode_q[s2.t] inside {TRIB_E3, TRIB_DS3});
+    s2_ctx.group = cfg_group_q[s2.t];
+    s2_ctx.ds3   = (cfg_mode_q[s2.t] == TRIB_DS3);
+    s2_ctx.gtb   = s2_ctx.ds3 ? s2.gtb_ds3 : s2.gtb_e3;
+    s2_ctx.rei   = g1_rei_i[s2.t];
+    s2_ctx.rdi   = g1_rdi_i[s2.t];
+    s2_ctx.kind  = K_NONE;
+    if (s2.tug) begin
+      if (s2.j == 7'd0) begin
+        case (s2.row)
+          4'd0:    s2_ctx.kind = K_H1;
+          4'd1:    s2_ctx.kind = K_H2;
+          4'd2:    s2_ctx.kind = K_H3;
+          default: s2_ctx.kind = K_STUFF;
+        endcase
+      end else if (s2.j == 7'd1) begin
+        case (s2.row)
+          4'd0:    s2_ctx.kind = K_J1;
+          4'd1:    s2_ctx.kind = K_B3;
+          4'd2:    s2_ctx.kind = K_C2;
+          4'd3:    s2_ctx.kind = K_G1;
+          default: s2_ctx.kind = K_POH_ZERO;
+        endcase
+      end else begin
+        s2_ctx.kind = s2_c3_kind;
+      end
+    end
+    // every row opens a DS3 subframe and every third row an E3 one, each with an R byte
+    s2_ctx.decide  = s2.tug && (s2.j == 7'd2) && (s2_ctx.ds3 || s2_first_row);
+    s2_ctx.nominal = s2_ctx.ds3 ? {1'b0, s2_first_row} : 2'b01;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s3 <= '0;
+    end else begin
+      s3 <= s2_ctx;
+    end
+  end
+
+  // builder state, touched every 3N cycles, so it lives in registers
+  c3_state_t st_q     [TUG3S];
+  c3_state_t st_reset;
+
+  always_comb begin
+    st_reset     = '0;
+    st_reset.ais = 1'b1;
+  end
+
+  // stage 4, store and trace reads
+  c3_ctx_t            s4;
+  logic    [RD_W-1:0] s4_rd_now;
+  logic    [     1:0] s4_sdata_now;
+  logic               s4_c3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s4 <= '0;
+    end else begin
+      s4 <= s3;
+    end
+  end
+
+  assign s4_rd_now      = st_q[s4.p.t].rd;
+  assign s4_sdata_now   = st_q[s4.p.t].sdata;
+  assign s4_c3          = (s4.kind >= K_R);
+
+  assign grp_rd_en_o    = s4.eq && s4_c3;
+  assign grp_rd_group_o = s4.group;
+  assign grp_rd_byte_o  = s4_rd_now[RD_W-1:3];
+  assign j1_rd_en_o     = s4.eq && (s4.kind == K_J1);
+  assign j1_rd_tug3_o   = s4.p.t;
+  assign j1_rd_pos_o    = trace_pos_q & (cfg_len64_q ? 6'd63 : 6'd15);
+
+  // stage 5, fill, arrival phase and the bits at the read pointer
+  c3_ctx_t               s5;
+  logic    [   RD_W-1:0] s5_rd;
+  logic    [        1:0] s5_sdata;
+  logic    [       15:0] s5_age;
+  logic    [DELTA_W-1:0] s5_delta;
+  logic    [   RD_W-1:0] s5_fill;
+  logic    [ WCNT_W-1:0] s5_oldest;
+  logic    [ WCNT_W-1:0] s5_lag;
+  logic    [        3:0] s5_need;
+  logic    [   RD_W-1:0] s5_arrived;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s5       <= '0;
+      s5_rd    <= '0;
+      s5_sdata <= '0;
+    end else begin
+      s5       <= s4;
+      s5_rd    <= s4_rd_now;
+      s5_sdata <= s4_sdata_now;
+    end
+  end
+
+  assign s5_age     = s5.gtb - grp_stamp_i;
+  assign s5_fill    = {grp_wcnt_i, 3'b000} - s5_rd;
+  assign s5_oldest  = {grp_wcnt_i[WCNT_W-1:3], 3'b000} - WCNT_W'(8 * (WORDS - 1));
+  assign s5_lag     = s5_rd[RD_W-1:3] - s5_oldest;
+  assign s5_need    = kind_count(s5.kind, s5_sdata);
+  assign s5_arrived = {grp_wcnt_i - 1'b1, 3'b000} + RD_W'((32'(s5_delta) + 32'd8) >> 4);
+
+  always_comb begin
+    if (s5_age[15]) begin
+      s5_delta = '0;
+    end else if (s5_age > 16'(DELTA_MAX)) begin
+      s5_delta = DELTA_W'(DELTA_MAX);
+    end else begin
+      s5_delta = s5_age[DELTA_W-1:0];
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the byte context is carried whole, the last stages need only part of it
+  c3_ctx_t              s6;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic    [  RD_W-1:0] s6_rd_read;
+  logic    [FILL_W-1:0] s6_level;
+  logic    [  RD_W-1:0] s6_rd_centre;
+  logic                 s6_under;
+  logic                 s6_over;
+  logic                 s6_loss;
+  logic                 s6_fresh_ok;
+  logic                 s6_starving;
+  byte_t                s6_bits;
+  byte_t                s6_j1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s6           <= '0;
+      s6_rd_read   <= '0;
+      s6_level     <= '0;
+      s6_rd_centre <= '0;
+      s6_under     <= 1'b0;
+      s6_over      <= 1'b0;
+      s6_loss      <= 1'b0;
+      s6_fresh_ok  <= 1'b0;
+      s6_starving  <= 1'b0;
+      s6_bits      <= '0;
+      s6_j1        <= '0;
+    end else begin
+      s6           <= s5;
+      s6_rd_read   <= s5_rd;
+      s6_level     <= {grp_wcnt_i - 1'b1, 7'b0000000} + FILL_W'(s5_delta) - FILL_W'(CENTRE16);
+      s6_rd_centre <= s5_arrived - RD_W'(CENTRE_BITS);
+      s6_under     <= s5_fill[RD_W-1] || (s5_fill < RD_W'(s5_need));
+      s6_over      <= s5_lag[WCNT_W-1];
+      s6_loss      <= grp_loss_i;
+      s6_fresh_ok  <= (grp_fresh_i >= FRESH_W'(RECENTRE_FRESH));
+      s6_starving  <= (s5_delta >= DELTA_W'(STARVE16));
+      s6_bits      <= grp_window_i[15-s5_rd[2:0]-:8];
+      s6_j1        <= j1_rd_data_i;
+    end
+  end
+
+  // stage 6, justification, the byte itself and the state write
+  c3_state_t              s6_st;
+  c3_state_t              s6_next;
+  logic      [FILL_W-1:0] s6_err;
+  logic                   s6_more;
+  logic                   s6_less;
+  logic      [       1:0] s6_decision;
+  logic      [       3:0] s6_count;
+  logic                   s6_new_path;
+  logic                   s6_slip;
+  byte_t                  s6_data;
+
+  assign s6_st = st_q[s6.p.t];
+  assign s6_err = s6_level - {s6_st.rd, 4'b0000};
+  assign s6_more = !s6_err[FILL_W-1] && (s6_err > FILL_W'(BAND16));
+  assign s6_less = s6_err[FILL_W-1] && (s6_err < (FILL_W'(0) - FILL_W'(BAND16)));
+  assign s6_decision = s6.ds3 ? {1'b0, !s6_err[FILL_W-1]} : {s6_more, !s6_less};
+  assign s6_count = kind_count(s6.kind, s6_st.sdata);
+  assign s6_new_path = s6.eq && (!s6_st.used || (s6_st.group != s6.group) || (s6_st.ds3 != s6.ds3));
+
+  always_comb begin
+    s6_next = s6_st;
+    s6_data = '0;
+    s6_slip = 1'b0;
+
+    case (s6.kind)
+      K_H1: begin
+        s6_data       = {s6_new_path ? NDF_ENABLE : NDF_NORMAL, TU3_SS, TU_PTR[9:8]};
+        s6_next.used  = s6.eq;
+        s6_next.group = s6.group;
+        s6_next.ds3   = s6.ds3;
+        if (s6_new_path) s6_next.ais = 1'b1;
+      end
+      K_H2: s6_data = TU_PTR[7:0];
+      K_H3: s6_data = 8'h00;
+      K_STUFF: s6_data = FIXED_STUFF;
+      K_J1: s6_data = s6.eq ? s6_j1 : 8'h00;
+      K_B3: s6_data = s6_st.b3_prev;
+      K_C2: s6_data = s6.eq ? C2_ASYNC_C3 : C2_UNEQ;
+      K_G1: s6_data = s6.eq ? {s6.rei, s6.rdi, 3'b000} : 8'h00;
+      K_POH_ZERO: s6_data = 8'h00;
+      K_NONE: s6_data = 8'h00;
+      default: begin
+        if (s6.eq) begin
+          if (s6.decide) begin
+            // a path in AIS restarts only once its store holds enough fresh bytes to fill the centre
+            s6_next.sdata = s6.nominal;
+            if (s6_st.ais) begin
+              if (!s6_loss && s6_fresh_ok) begin
+                s6_next.rd      = s6_rd_centre;
+                s6_next.ais     = 1'b0;
+                s6_next.starved = 1'b0;
+              end
+            end else if (s6_loss) begin
+              s6_next.ais = 1'b1;
+            end else begin
+              s6_next.sdata = s6_decision;
+            end
+          end else if (s6_count != '0) begin
+            if (s6_st.ais || s6_loss) begin
+              s6_next.ais = 1'b1;
+            end else if (s6_over) begin
+              s6_next.ais = 1'b1;
+              s6_slip     = 1'b1;
+            end else if (s6_under) begin
+              // an underflow sends ones and waits for data rather than repeating bits
+              s6_next.starved = 1'b1;
+              s6_slip         = !s6_st.starved && !s6_starving;
+            end else begin
+              s6_next.rd      = s6_st.rd + RD_W'(s6_count);
+              s6_next.starved = 1'b0;
+            end
+          end
+          if (s6_next.rd == s6_st.rd) begin
+            s6_data = kind_fixed(s6.kind, s6_st.sdata) | low_mask(s6_count);
+          end else begin
+            s6_data = kind_fixed(s6.kind, s6_st.sdata) | low_bits(s6_bits, s6_count);
+          end
+          if (s6.decide) s6_data = 8'h00;
+        end
+      end
+    endcase
+
+    if (s6.kind == K_J1) begin
+      s6_next.b3_prev = s6_st.b3_acc;
+      s6_next.b3_acc  = s6_data;
+    end else if (s6.kind >= K_J1) begin
+      s6_next.b3_acc = s6_st.b3_acc ^ s6_data;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int t = 0; t < int'(TUG3S); t++) st_q[t] <= st_reset;
+    end else if (s6.p.tug) begin
+      st_q[s6.p.t] <= s6_next;
+    end
+  end
+
+  // stage 7, beat
+  c3_out_t s7;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s7     <= '0;
+      slip_o <= 1'b0;
+    end else begin
+      slip_o                <= s6_slip;
+      s7                    <= '0;
+      s7.beat.pos           <= s6.p.pos;
+      s7.beat.soh           <= s6.p.soh;
+      s7.beat.hptr          <= s6.p.hptr;
+      s7.beat.pl            <= s6.p.pl;
+      s7.beat.j1            <= s6.p.pl && (s6.p.col == '0) && (s6.p.row == '0);
+      s7.beat.data          <= s6.p.tug ? s6_data : 8'h00;
+      s7.beat.side.mf_valid <= s6.p.pl;
+      s7.beat.side.mf       <= s6.p.pl ? s6.p.mf : 2'd0;
+      s7.beat.side.vc4_col  <= s6.p.col;
+      s7.beat.side.vc4_row  <= s6.p.pl ? s6.p.row : '0;
+      s7.tu3                <= s6.tu3;
+      s7.tug3               <= s6.p.t;
+    end
+  end
+
+  c3_out_t out;
+
+  cpd_pipe #(
+      .T    (c3_out_t),
+      .DEPTH(MAP_LAT - BUILD_STAGES)
+  ) u_out_pipe (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (s7),
+      .q_o  (out)
+  );
+
+  assign beat_o = out.beat;
+  assign tu3_o  = out.tu3;
+  assign tug3_o = out.tug3;
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (MAP_LAT >= BUILD_STAGES)
+    else $fatal(1, "MAP_LAT is shorter than the C-3 builder pipeline");
+  end
+
+  // the read pointer that addressed the store is still the one in the state when the byte is built
+  cpd_c3_rd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (s6.eq && !s6.decide && (s6.kind >= K_R)) |-> (s6_rd_read == s6_st.rd));
+
+  cpd_c3_tug3_range :
+  assert property (@(posedge clk) disable iff (!rst_n) s6.p.tug |-> (int'(s6.p.t) < int'(TUG3S)));
+
+  cpd_c3_column_range :
+  assert property (@(posedge clk) disable iff (!rst_n) s6.p.tug |-> (int'(s6.p.j) < int'(TUG3_COLS)));
+
+  cpd_c3_decide_no_data :
+  assert property (@(posedge clk) disable iff (!rst_n) s6.decide |-> (s6.kind == K_R));
+
+  cpd_c3_slip_on_read :
+  assert property (@(posedge clk) disable iff (!rst_n) s6_slip |-> (s6.eq && (s6_count != '0)));
+
+  cpd_c3_outputs_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {grp_rd_en_o, j1_rd_en_o, slip_o}
+  ));
+`endif
+
+endmodule

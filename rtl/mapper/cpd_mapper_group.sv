@@ -5,7 +5,8 @@ module cpd_mapper_group
     parameter int unsigned WORDS = 16,
     parameter int unsigned IDLE_W = 8,
     parameter int unsigned FRESH_W = 6,
-    parameter int unsigned FRESH_BYTES = 16
+    parameter int unsigned FRESH_BYTES = 16,
+    parameter int unsigned BREAK_HOLD = 3
 ) (
     input  logic                             clk,
     input  logic                             rst_n,
@@ -32,8 +33,6 @@ module cpd_mapper_group
   localparam int unsigned HALF_W = WORD_IDX_W - 1;
   localparam int unsigned STORE_DEPTH = TRIB_GROUPS * WORDS / 2;
   localparam int unsigned STORE_ADDR_W = TUG3_W + HALF_W;
-  localparam int unsigned INDEX_W = $clog2(TRIB_GROUP_SLOTS);
-  localparam logic [INDEX_W-1:0] LAST_INDEX = INDEX_W'(TRIB_GROUP_SLOTS - 1);
 
   typedef logic [TUG3_W-1:0] group_t;
 
@@ -46,6 +45,7 @@ module cpd_mapper_group
     logic               loss;
     logic [FRESH_W-1:0] fresh;
     logic [IDLE_W-1:0]  idle;
+    logic               got;
   } grp_state_t;
 
   // published to the builder
@@ -74,52 +74,65 @@ module cpd_mapper_group
     end
   end
 
-  // own visit count, taken up from the bus at slot 0
-  logic                 own_known_q;
-  e1_t                  own_slot_q;
-  group_t               own_group_q;
-  logic   [INDEX_W-1:0] own_index_q;
-  logic                 realign;
-  logic                 cur_known;
-  e1_t                  cur_slot;
-  group_t               cur_group;
-  logic   [INDEX_W-1:0] cur_index;
-  logic                 visit_ok;
+  // visit count, the slot that the sequence rule expects, and the pass it belongs to
+  localparam int unsigned HOLD_W = $clog2(BREAK_HOLD + 1);
 
-  assign realign = !init_q && (trib_slot_i == '0) && !(own_known_q && (own_slot_q == '0));
-
-  always_comb begin
-    cur_known = own_known_q;
-    cur_slot  = own_slot_q;
-    cur_group = own_group_q;
-    cur_index = own_index_q;
-    if (realign) begin
-      cur_known = 1'b1;
-      cur_slot  = '0;
-      cur_group = '0;
-      cur_index = '0;
+  function automatic group_t slot_group(e1_t slot);
+    group_t group;
+    group = '0;
+    for (int g = 1; g < int'(TRIB_GROUPS); g++) begin
+      if (int'(slot) >= g * int'(TRIB_GROUP_SLOTS)) group = TUG3_W'(g);
     end
-  end
+    return group;
+  endfunction
 
-  assign visit_ok = cur_known && (trib_slot_i == cur_slot);
+  e1_t                 slot_q;
+  logic                slot_known_q;
+  logic   [HOLD_W-1:0] hold_q;
+  logic                pass_known_q;
+  group_t              pass_group_q;
+  e1_t                 slot_expect;
+  logic                slot_range;
+  logic                slot_break;
+  logic                count_known;
+  e1_t                 count;
+  group_t              count_group;
+  logic                pass_first;
+  logic                visit_ok;
+
+  assign slot_expect = (slot_q == E1_W'(E1S - 1)) ? '0 : slot_q + 1'b1;
+  assign slot_range  = (int'(trib_slot_i) < int'(E1S));
+  assign slot_break  = slot_known_q && (trib_slot_i != slot_expect);
+  assign count_known = !init_q && (slot_known_q || slot_range);
+  assign count       = slot_known_q ? slot_expect : trib_slot_i;
+  assign count_group = slot_group(count);
+  assign pass_first  = !pass_known_q || (count_group != pass_group_q);
+  assign visit_ok    = count_known && slot_range && !slot_break && (hold_q == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      own_known_q <= 1'b0;
-      own_slot_q  <= '0;
-      own_group_q <= '0;
-      own_index_q <= '0;
+      slot_q       <= '0;
+      slot_known_q <= 1'b0;
+      hold_q       <= '0;
+      pass_known_q <= 1'b0;
+      pass_group_q <= '0;
     end else if (init_q) begin
-      own_known_q <= 1'b0;
+      slot_known_q <= 1'b0;
+      hold_q       <= '0;
+      pass_known_q <= 1'b0;
     end else begin
-      own_known_q <= cur_known;
-      own_slot_q  <= (cur_slot == E1_W'(E1S - 1)) ? '0 : cur_slot + 1'b1;
-      if (cur_index == LAST_INDEX) begin
-        own_index_q <= '0;
-        own_group_q <= (cur_group == TUG3_W'(TRIB_GROUPS - 1)) ? '0 : cur_group + 1'b1;
+      pass_known_q <= count_known;
+      pass_group_q <= count_group;
+      if (!slot_range) begin
+        slot_known_q <= 1'b0;
       end else begin
-        own_index_q <= cur_index + 1'b1;
-        own_group_q <= cur_group;
+        slot_q       <= trib_slot_i;
+        slot_known_q <= 1'b1;
+        if (slot_break) begin
+          hold_q <= HOLD_W'(BREAK_HOLD);
+        end else if (hold_q != '0) begin
+          hold_q <= hold_q - 1'b1;
+        end
       end
     end
   end
@@ -128,7 +141,6 @@ module cpd_mapper_group
   logic   v1_q;
   logic   v1_ok_q;
   logic   v1_first_q;
-  logic   v1_last_q;
   group_t v1_group_q;
   logic   v1_byte_q;
   byte_t  v1_data_q;
@@ -139,17 +151,15 @@ module cpd_mapper_group
       v1_q       <= 1'b0;
       v1_ok_q    <= 1'b0;
       v1_first_q <= 1'b0;
-      v1_last_q  <= 1'b0;
       v1_group_q <= '0;
       v1_byte_q  <= 1'b0;
       v1_data_q  <= '0;
       v1_stamp_q <= '0;
     end else begin
-      v1_q       <= cur_known && !init_q;
-      v1_ok_q    <= visit_ok && !init_q;
-      v1_first_q <= (cur_index == '0);
-      v1_last_q  <= (cur_index == LAST_INDEX);
-      v1_group_q <= cur_group;
+      v1_q       <= count_known;
+      v1_ok_q    <= visit_ok;
+      v1_first_q <= pass_first;
+      v1_group_q <= count_group;
       v1_byte_q  <= trib_valid_i;
       v1_data_q  <= trib_data_i;
       v1_stamp_q <= trib_stamp_i;
@@ -197,15 +207,26 @@ module cpd_mapper_group
 
   assign state_read = grp_state_t'(state_hit_q ? state_wdata_q : state_rdata);
 
-  // a store restarted on a mode change keeps its write count, so the builder never sees it step back
+  // a pass without a byte counts when the group's next pass is loaded
+  // A store restarted on a mode change keeps its write count, so the builder never sees it step back.
   always_comb begin
     work_loaded = work_q;
     if (v1_first_q && !(work_valid_q && (work_group_q == v1_group_q))) work_loaded = state_read;
     work_base = work_loaded;
-    if (v1_first_q && pending_q[v1_group_q] && (mode_i[v1_group_q] != work_loaded.mode)) begin
-      work_base      = state_reset;
-      work_base.mode = mode_i[v1_group_q];
-      work_base.wcnt = work_loaded.wcnt;
+    if (v1_first_q) begin
+      work_base.got = 1'b0;
+      if (!work_loaded.got) begin
+        if (work_loaded.idle != '1) work_base.idle = work_loaded.idle + 1'b1;
+        if (work_base.idle >= loss_rotations_i) begin
+          work_base.loss  = 1'b1;
+          work_base.fresh = '0;
+        end
+      end
+      if (pending_q[v1_group_q] && (mode_i[v1_group_q] != work_loaded.mode)) begin
+        work_base      = state_reset;
+        work_base.mode = mode_i[v1_group_q];
+        work_base.wcnt = work_loaded.wcnt;
+      end
     end
   end
 
@@ -223,42 +244,23 @@ module cpd_mapper_group
       work_new.stamp = v1_stamp_q;
       work_new.part  = word_new[PART_W-1:0];
       work_new.idle  = '0;
+      work_new.got   = 1'b1;
       if (work_base.fresh != '1) work_new.fresh = work_base.fresh + 1'b1;
       if (work_base.loss && (work_base.fresh == FRESH_W'(FRESH_BYTES - 1))) work_new.loss = 1'b0;
     end
   end
 
-  // a byte-less rotation counts at the last visit, so the published copy carries the loss with it
-  logic       rotation_got_q;
-  logic       rotation_got;
-  grp_state_t work_end;
-
-  assign rotation_got = take || (!v1_first_q && rotation_got_q);
-
-  always_comb begin
-    work_end = work_new;
-    if (v1_last_q && !rotation_got) begin
-      if (work_new.idle != '1) work_end.idle = work_new.idle + 1'b1;
-      if (work_end.idle >= loss_rotations_i) begin
-        work_end.loss  = 1'b1;
-        work_end.fresh = '0;
-      end
-    end
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      work_valid_q   <= 1'b0;
-      work_group_q   <= '0;
-      work_q         <= '0;
-      rotation_got_q <= 1'b0;
+      work_valid_q <= 1'b0;
+      work_group_q <= '0;
+      work_q       <= '0;
     end else if (init_q) begin
       work_valid_q <= 1'b0;
-    end else if (v1_q && (work_valid_q || v1_first_q)) begin
-      work_valid_q   <= 1'b1;
-      work_group_q   <= v1_group_q;
-      work_q         <= work_end;
-      rotation_got_q <= rotation_got;
+    end else if (v1_q) begin
+      work_valid_q <= 1'b1;
+      work_group_q <= v1_group_q;
+      work_q       <= work_new;
     end
   end
 
@@ -280,7 +282,7 @@ module cpd_mapper_group
 
   assign work_live = v1_q && (work_valid_q || v1_first_q);
 
-  assign state_re = cur_known && !init_q && (cur_index == '0);
+  assign state_re = count_known && pass_first;
   assign state_we = init_q || (v1_q && v1_first_q && work_valid_q && (work_group_q != v1_group_q));
   assign state_waddr = init_q ? init_group_q : work_group_q;
   assign state_wdata = init_q ? STATE_W'(state_reset) : STATE_W'(work_q);
@@ -288,11 +290,11 @@ module cpd_mapper_group
   always_comb begin
     pub_reset      = '0;
     pub_reset.loss = 1'b1;
-    pub_new.wcnt   = work_end.wcnt;
-    pub_new.stamp  = work_end.stamp;
-    pub_new.loss   = work_end.loss;
-    pub_new.fresh  = work_end.fresh;
-    pub_new.part   = work_end.part;
+    pub_new.wcnt   = work_new.wcnt;
+    pub_new.stamp  = work_new.stamp;
+    pub_new.loss   = work_new.loss;
+    pub_new.fresh  = work_new.fresh;
+    pub_new.part   = work_new.part;
   end
 
   assign pub_we      = init_q || work_live;
@@ -313,7 +315,7 @@ module cpd_mapper_group
       .waddr_i(state_waddr),
       .wdata_i(state_wdata),
       .re_i   (state_re),
-      .raddr_i(cur_group),
+      .raddr_i(count_group),
       .rdata_o(state_rdata)
   );
 
@@ -322,7 +324,7 @@ module cpd_mapper_group
       state_hit_q   <= 1'b0;
       state_wdata_q <= '0;
     end else begin
-      state_hit_q   <= state_re && state_we && (state_waddr == cur_group);
+      state_hit_q   <= state_re && state_we && (state_waddr == count_group);
       state_wdata_q <= state_wdata;
     end
   end
@@ -448,16 +450,11 @@ module cpd_mapper_group
   cpd_group_one_store_write :
   assert property (@(posedge clk) disable iff (!rst_n) !(store_we_lo && store_we_hi));
 
-  cpd_group_index_range :
-  assert property (@(posedge clk) disable iff (!rst_n) own_known_q |-> (own_index_q <= LAST_INDEX));
+  cpd_group_first_known :
+  assert property (@(posedge clk) disable iff (!rst_n) v1_q && !v1_first_q |-> work_valid_q);
 
-  cpd_group_own_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   own_known_q |-> (int'(own_group_q) < int'(TRIB_GROUPS) && int'(own_slot_q) < int'(E1S)));
-
-  cpd_group_own_consistent :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   own_known_q |-> (int'(own_slot_q) == int'(own_group_q) * 21 + int'(own_index_q)));
+  cpd_group_pass_range :
+  assert property (@(posedge clk) disable iff (!rst_n) v1_q |-> (int'(v1_group_q) < int'(TRIB_GROUPS)));
 
   cpd_group_take_mode :
   assert property (@(posedge clk) disable iff (!rst_n) take |-> (work_base.mode inside {TRIB_E3, TRIB_DS3}));

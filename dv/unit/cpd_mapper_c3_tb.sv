@@ -79,14 +79,14 @@ module cpd_mapper_c3_tb
       .rd_window_o     (grp_window)
   );
 
-  logic               j1_rd_en;
-  tug3_t              j1_rd_tug3;
-  logic         [5:0] j1_rd_pos;
-  byte_t              j1_rd_data;
-  cpd_tx_beat_t       beat;
-  logic               tu3;
-  tug3_t              tug3;
-  logic               slip;
+  logic                      j1_rd_en;
+  logic         [TUG3_W-1:0] j1_rd_group;
+  logic         [       5:0] j1_rd_pos;
+  byte_t                     j1_rd_data;
+  cpd_tx_beat_t              beat;
+  logic                      tu3;
+  tug3_t                     tug3;
+  logic                      slip;
 
   cpd_mapper_c3 #(
       .WCNT_W (WCNT_W),
@@ -113,7 +113,7 @@ module cpd_mapper_c3_tb
       .grp_fresh_i   (grp_fresh),
       .grp_window_i  (grp_window),
       .j1_rd_en_o    (j1_rd_en),
-      .j1_rd_tug3_o  (j1_rd_tug3),
+      .j1_rd_group_o (j1_rd_group),
       .j1_rd_pos_o   (j1_rd_pos),
       .j1_rd_data_i  (j1_rd_data),
       .beat_o        (beat),
@@ -127,8 +127,8 @@ module cpd_mapper_c3_tb
     if (!rst_n) begin
       j1_rd_data <= '0;
     end else if (j1_rd_en) begin
-      j1_rd_data <= (j1_rd_pos == '0) ? {1'b1, 7'(int'(j1_rd_tug3) * 37)} :
-          {1'b0, 7'(int'(j1_rd_tug3) * 19 + int'(j1_rd_pos) * 5 + 32)};
+      j1_rd_data <= (j1_rd_pos == '0) ? {1'b1, 7'(int'(j1_rd_group) * 37)} :
+          {1'b0, 7'(int'(j1_rd_group) * 19 + int'(j1_rd_pos) * 5 + 32)};
     end
   end
 

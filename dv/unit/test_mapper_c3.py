@@ -30,6 +30,7 @@ TUG3S = 3 * N
 TUG3_W = clog2(TUG3S) if TUG3S > 1 else 1
 MAP_LAT = 16
 RELEASE = 3
+BREAK_HOLD = 3
 ROTATION = 63 * N
 
 # group time bases, sixteenths of the tributary's own UI per cycle
@@ -209,6 +210,9 @@ class Bench:
         self.g1_log = []
         self.commit_at = set()
         self.aligned = False
+        self.appear = {}
+        self.last_slot = None
+        self.hold = 0
 
     def at(self, cycle, action):
         self.events.setdefault(cycle, []).append(action)
@@ -245,14 +249,22 @@ class Bench:
         group = slot // 21
         if cycle < RELEASE:
             return pack_ing(slot, 0, 0, 0)
-        if cycle in self.glitch:
-            # a visit with a broken slot number carries a byte that belongs to nothing
-            return pack_ing(self.glitch[cycle], 1, 0xA5, self.rng.randrange(1 << 16))
+        shown = self.glitch.get(cycle, slot)
+        broken = self.last_slot is not None and shown != (self.last_slot + 1) % E1S
+        held = self.hold > 0
+        if broken:
+            self.hold = BREAK_HOLD
+        elif held:
+            self.hold -= 1
+        self.last_slot = shown
+        if broken or held:
+            # an ignored visit carries a byte that belongs to nothing, so taking it would show
+            return pack_ing(shown, 1, 0xA5, self.rng.randrange(1 << 16))
         if self.modes[group] == "E1":
             if self.rng.random() < 0.5:
                 return pack_ing(slot, 1, self.rng.randrange(256), self.rng.randrange(1 << 16))
             return pack_ing(slot, 0, 0, 0)
-        if slot == 0 and cycle >= RELEASE + TUG3S:
+        if cycle >= RELEASE + TUG3S and slot % 21 == 0:
             self.aligned = True
         src = self.tribs[group]
         now = (cycle - RELEASE) * STEP[src.kind] / GTB_MOD
@@ -360,40 +372,34 @@ def collect(bench, errors):
 
 
 def pointer_check(bench, t, frames, errors):
-    """Pointer, NDF and fixed stuff of TUG-3 column 0; VC-3s located through the pointer."""
+    """Pointer, NDF and fixed stuff of TUG-3 column 0, and the VC-3 of each frame located through its pointer."""
     vcs = []
-    equipped_before = None
     for f in sorted(frames):
         cells = frames[f]
         if len(cells) != 86 * 9:
             continue
         cfg = bench.cfg_frames.get(f, {}).get(t, (0, None))
+        before = bench.cfg_frames.get(f - 1, {}).get(t, (0, None))
         if not cfg[0]:
-            equipped_before = None
             continue
+        if not before[0]:
+            bench.appear.setdefault(t, f)
         h1, h2, h3 = cells[(0, 0)][0], cells[(1, 0)][0], cells[(2, 0)][0]
         ndf, ss, ptr = h1 >> 4, (h1 >> 2) & 3, ((h1 & 3) << 8) | h2
-        new = cfg[1] is not None and cfg[1] != equipped_before
+        new = not before[0] or (cfg[1] is not None and cfg[1] != before[1])
         want_ndf = 0b1001 if new else 0b0110
         if ndf != want_ndf or ss != 0b10 or ptr != TU3_PTR or h3 != 0:
             errors.append(f"TUG-3 {t} frame {f}: H1 {h1:#x} H2 {h2:#x} H3 {h3:#x}, NDF expected {want_ndf:04b}")
-        equipped_before = cfg[1]
         for r in range(3, 9):
             if cells[(r, 0)][0] != 0:
                 errors.append(f"TUG-3 {t} frame {f}: fixed stuff row {r} is {cells[(r, 0)][0]:#x}")
-        data, cycles = [], []
-        for i in range(TU3_OFFSETS):
-            absolute = ptr + i
-            off = absolute % TU3_OFFSETS
-            row = 2 + off // 85
-            frame = f + absolute // TU3_OFFSETS + row // 9
-            cell = frames.get(frame, {}).get((row % 9, 1 + off % 85))
-            if cell is None:
-                break
-            data.append(cell[0])
-            cycles.append(cell[1])
-        if len(data) == TU3_OFFSETS:
-            vcs.append(Vc3(f + (ptr + 0) // TU3_OFFSETS + (2 + ptr % TU3_OFFSETS // 85) // 9, data, cycles))
+        data, cycles = [None] * TU3_OFFSETS, [None] * TU3_OFFSETS
+        for r in range(9):
+            for col in range(1, 86):
+                offset = 85 * ((r + 7) % 9) + col - 1
+                index = (offset - ptr) % TU3_OFFSETS
+                data[index], cycles[index] = cells[(r, col)]
+        vcs.append(Vc3(f, data, cycles))
     return vcs
 
 
@@ -405,7 +411,7 @@ def g1_at(bench, t, cycle):
     return value
 
 
-def poh_check(bench, t, vcs, errors, equipped):
+def poh_check(bench, t, vcs, errors, group_of):
     """POH of every VC-3: B3 of the previous one, C2, J1 sequence, G1, and zero F2 to N1."""
     prev = None
     for vc in vcs:
@@ -413,13 +419,17 @@ def poh_check(bench, t, vcs, errors, equipped):
         name = f"TUG-3 {t} VC-3 of frame {vc.frame}"
         if prev is not None and prev.frame + 1 == vc.frame and poh[1] != bip8(prev.data):
             errors.append(f"{name}: B3 {poh[1]:#x} expected {bip8(prev.data):#x}")
+        group = group_of(vc.frame)
+        first = prev is None
         prev = vc
-        if not equipped(vc.frame):
+        if first and vc.frame == bench.appear.get(t) and poh[1] != 0:
+            errors.append(f"{name}: B3 {poh[1]:#x} in the frame in which the TU-3 appears")
+        if group is None:
             if any(b for i, b in enumerate(vc.data) if i != 85):
                 errors.append(f"{name}: unequipped VC-3 not all zero")
             continue
-        pos = (vc.frame - 1) % (64 if bench.len64 else 16)
-        want = [trace_byte(t, pos), poh[1], 0x04]
+        pos = vc.frame % (64 if bench.len64 else 16)
+        want = [trace_byte(group, pos), poh[1], 0x04]
         rei, rdi = g1_at(bench, t, vc.cycles[85 * 3])
         want.append((rei << 4) | (rdi << 3))
         want += [0] * 5
@@ -457,15 +467,18 @@ def data_check(bench, t, group, vcs, errors, first_frame, name):
         subframes = demap_c3(kind, c3_bytes(vc), errors, f"{name} frame {vc.frame}")
         if current is None and all(all(bits) for bits, _ in subframes):
             total = sum(len(bits) for bits, _ in subframes)
-            if total != NOMINAL_BITS[kind]:
-                errors.append(f"{name} frame {vc.frame}: all-ones VC-3 with {total} bits, not nominal")
+            nominal = [(r % 3 == 2,) for r in range(9)] if kind == "DS3" else [(False, True)] * 3
+            if total != NOMINAL_BITS[kind] or [use for _, use in subframes] != nominal:
+                errors.append(f"{name} frame {vc.frame}: all-ones VC-3 not at the nominal rate")
             runs.append(("ais", vc.frame))
             continue
+        stopped_here = False
         for sub, (bits, use) in enumerate(subframes):
             if len(bits) != fixed + sum(use):
                 errors.append(f"{name} frame {vc.frame} subframe {sub}: {len(bits)} bits for {use}")
             if current is None:
-                if all(bits):
+                # after a stop the store drains its last bits between ones, up to the next VC-3
+                if all(bits) or stopped_here:
                     continue
                 # a run starts at a re-centred subframe and takes its place in the stream from its first bits
                 first = accepted[0][0]
@@ -475,6 +488,8 @@ def data_check(bench, t, group, vcs, errors, first_frame, name):
                     errors.append(f"{name} frame {vc.frame}: first bits of a run not in the tributary stream")
                     return runs
                 current = {"next": first * 8 + at, "start": first * 8 + at, "bits": 0, "fill": []}
+                if sub != 0:
+                    errors.append(f"{name} frame {vc.frame}: data resumes in subframe {sub}, not at a VC-3 start")
                 runs.append(("data", vc.frame, current))
             elif current["bits"]:
                 # the fill rule of the documentation, from the bytes the bench offered
@@ -498,6 +513,7 @@ def data_check(bench, t, group, vcs, errors, first_frame, name):
                     current["next"] += bad
                     current["bits"] += bad
                     current = None
+                    stopped_here = True
                     runs.append(("stop", vc.frame))
                     continue
                 errors.append(f"{name} frame {vc.frame} subframe {sub}: bit {bad} differs from the stream")
@@ -570,7 +586,7 @@ async def c3_traffic(dut):
     gtb_check(bench, errors)
     for t, group in ((0, 1), (1, 0)):
         vcs = pointer_check(bench, t, tug[t], errors)
-        poh_check(bench, t, vcs, errors, lambda f: True)
+        poh_check(bench, t, vcs, errors, lambda f, g=group: g)
         runs = data_check(bench, t, group, vcs, errors, 2, f"TUG-3 {t} {modes[group]}")
         kinds = [r[0] for r in runs]
         if t == 1:
@@ -590,7 +606,7 @@ async def c3_traffic(dut):
         elif kinds.count("data") != 1 or "ais" in kinds:
             errors.append(f"DS3 runs {kinds}")
     vcs = pointer_check(bench, 2, tug[2], errors)
-    poh_check(bench, 2, vcs, errors, lambda f: False)
+    poh_check(bench, 2, vcs, errors, lambda f: None)
     if len(vcs) < 10:
         errors.append("too few unequipped VC-3s")
     report(dut, errors)
@@ -598,7 +614,7 @@ async def c3_traffic(dut):
 
 @cocotb.test()
 async def c3_equip(dut):
-    """E3 at +20 ppm and DS3 at 0 ppm, a TU-3 equipped late, 64-byte traces."""
+    """E3 at +20 ppm and DS3 at 0 ppm, a TU-3 equipped late, a DS3 loss, 64-byte traces."""
     assert N == 1
     modes = {0: "DS3", 1: "E1", 2: "E3"}
     tribs = {0: Trib("DS3", 0.0, 200.0, 21), 2: Trib("E3", 20.0, 3.5, 22)}
@@ -606,6 +622,7 @@ async def c3_equip(dut):
     bench.set_cfg(0, 1, 2)
     bench.set_cfg(1, 1, None)
     bench.at(8 * FRAME - 500, lambda b: b.set_cfg(1, 1, 0))
+    tribs[0].stop = (11 * FRAME + 300, 13 * FRAME)
     frames = 16
     await bench.run(frames * FRAME + MAP_LAT + 1)
 
@@ -613,15 +630,15 @@ async def c3_equip(dut):
     tug = collect(bench, errors)
     gtb_check(bench, errors)
     vcs = pointer_check(bench, 0, tug[0], errors)
-    poh_check(bench, 0, vcs, errors, lambda f: True)
+    poh_check(bench, 0, vcs, errors, lambda f: 2)
     runs = data_check(bench, 0, 2, vcs, errors, 2, "TUG-3 0 E3")
     if [r[0] for r in runs] != ["data"]:
         errors.append(f"E3 runs {[r[0] for r in runs]}")
     vcs = pointer_check(bench, 1, tug[1], errors)
-    poh_check(bench, 1, vcs, errors, lambda f: f >= 8)
+    poh_check(bench, 1, vcs, errors, lambda f: 0 if f >= 8 else None)
     runs = data_check(bench, 1, 0, vcs, errors, 8, "TUG-3 1 DS3")
-    if [r[:2] for r in runs][:1] != [("data", 8)]:
-        errors.append(f"DS3 equipped in frame 8: runs {[r[:2] for r in runs]}")
+    if [r[:2] for r in runs] != [("data", 8), ("stop", 11), ("ais", 12), ("ais", 13), ("data", 14)]:
+        errors.append(f"DS3 equipped in frame 8 and stopped in frame 11: runs {[r[:2] for r in runs]}")
     report(dut, errors)
 
 

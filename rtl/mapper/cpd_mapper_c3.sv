@@ -9,7 +9,7 @@ module cpd_mapper_c3
     input  logic                                       clk,
     input  logic                                       rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    // only position, multiframe phase and frame start of the timing are used
+    // only position, multiframe phase and frame count of the timing are used
     input  cpd_tx_time_t                               tm_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  ttb_t                                       gtb_e3_i,
@@ -30,7 +30,7 @@ module cpd_mapper_c3
     input  logic             [FRESH_W-1:0]             grp_fresh_i,
     input  logic             [       15:0]             grp_window_i,
     output logic                                       j1_rd_en_o,
-    output tug3_t                                      j1_rd_tug3_o,
+    output logic             [ TUG3_W-1:0]             j1_rd_group_o,
     output logic             [        5:0]             j1_rd_pos_o,
     input  byte_t                                      j1_rd_data_i,
     output cpd_tx_beat_t                               beat_o,
@@ -93,6 +93,7 @@ module cpd_mapper_c3
     logic                  tug;
     tug3_t                 t;
     logic [TUG3_COL_W-1:0] j;
+    logic [5:0]            trace;
   } c3_pos_t;
 
   typedef struct packed {
@@ -111,6 +112,7 @@ module cpd_mapper_c3
 
   // per-TUG-3 builder state
   typedef struct packed {
+    logic            tu3;
     logic            used;
     group_t          group;
     logic            ds3;
@@ -229,6 +231,7 @@ module cpd_mapper_c3
       s1.mf      <= tm_i.mf;
       s1.gtb_e3  <= gtb_e3_i;
       s1.gtb_ds3 <= gtb_ds3_i;
+      s1.trace   <= tm_i.frame[5:0];
       if (int'(tm_i.pos.col) >= int'(SOH_COLS)) begin
         s1.pl  <= 1'b1;
         s1.col <= vc4_col_t'(int'(col_group) - 9);
@@ -245,7 +248,6 @@ module cpd_mapper_c3
   group_t           [TUG3S-1:0] cfg_group_q;
   cpd_trib_mode_e   [TUG3S-1:0] cfg_mode_q;
   logic                         cfg_len64_q;
-  logic             [      5:0] trace_pos_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -254,14 +256,12 @@ module cpd_mapper_c3
       cfg_group_q  <= '0;
       cfg_mode_q   <= {TUG3S{TRIB_E1}};
       cfg_len64_q  <= 1'b0;
-      trace_pos_q  <= 6'd63;
     end else if (s1.pos.fs) begin
       cfg_struct_q <= tug3_struct_i;
       cfg_valid_q  <= add_valid_i;
       cfg_group_q  <= add_group_i;
       cfg_mode_q   <= add_mode_i;
       cfg_len64_q  <= j1_len64_i;
-      trace_pos_q  <= (trace_pos_q + 1'b1) & (j1_len64_i ? 6'd63 : 6'd15);
     end
   end
 
@@ -332,7 +332,7 @@ module cpd_mapper_c3
     end
     // every row opens a DS3 subframe and every third row an E3 one, each with an R byte
     s2_ctx.decide  = s2.tug && (s2.j == 7'd2) && (s2_ctx.ds3 || s2_first_row);
-    s2_ctx.nominal = s2_ctx.ds3 ? {1'b0, s2_first_row} : 2'b01;
+    s2_ctx.nominal = s2_ctx.ds3 ? {1'b0, s2_last_row} : 2'b01;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -374,8 +374,8 @@ module cpd_mapper_c3
   assign grp_rd_group_o = s4.group;
   assign grp_rd_byte_o  = s4_rd_now[RD_W-1:3];
   assign j1_rd_en_o     = s4.eq && (s4.kind == K_J1);
-  assign j1_rd_tug3_o   = s4.p.t;
-  assign j1_rd_pos_o    = trace_pos_q & (cfg_len64_q ? 6'd63 : 6'd15);
+  assign j1_rd_group_o  = s4.group;
+  assign j1_rd_pos_o    = s4.p.trace & (cfg_len64_q ? 6'd63 : 6'd15);
 
   // stage 5, fill, arrival phase and the bits at the read pointer
   c3_ctx_t               s5;
@@ -470,7 +470,9 @@ module cpd_mapper_c3
   logic      [       1:0] s6_decision;
   logic      [       3:0] s6_count;
   logic                   s6_new_path;
+  logic                   s6_appear;
   logic                   s6_slip;
+  logic                   s6_skip;
   byte_t                  s6_data;
 
   assign s6_st = st_q[s6.p.t];
@@ -480,15 +482,18 @@ module cpd_mapper_c3
   assign s6_decision = s6.ds3 ? {1'b0, !s6_err[FILL_W-1]} : {s6_more, !s6_less};
   assign s6_count = kind_count(s6.kind, s6_st.sdata);
   assign s6_new_path = s6.eq && (!s6_st.used || (s6_st.group != s6.group) || (s6_st.ds3 != s6.ds3));
+  assign s6_appear = s6.tu3 && !s6_st.tu3;
 
   always_comb begin
     s6_next = s6_st;
     s6_data = '0;
     s6_slip = 1'b0;
+    s6_skip = 1'b0;
 
     case (s6.kind)
       K_H1: begin
-        s6_data       = {s6_new_path ? NDF_ENABLE : NDF_NORMAL, TU3_SS, TU_PTR[9:8]};
+        s6_data       = {(s6_new_path || s6_appear) ? NDF_ENABLE : NDF_NORMAL, TU3_SS, TU_PTR[9:8]};
+        s6_next.tu3   = s6.tu3;
         s6_next.used  = s6.eq;
         s6_next.group = s6.group;
         s6_next.ds3   = s6.ds3;
@@ -506,10 +511,10 @@ module cpd_mapper_c3
       default: begin
         if (s6.eq) begin
           if (s6.decide) begin
-            // a path in AIS restarts only once its store holds enough fresh bytes to fill the centre
+            // a path in AIS restarts at a VC-3 start, once its store holds enough fresh bytes to fill the centre
             s6_next.sdata = s6.nominal;
             if (s6_st.ais) begin
-              if (!s6_loss && s6_fresh_ok) begin
+              if ((s6.p.row == '0) && !s6_loss && s6_fresh_ok) begin
                 s6_next.rd      = s6_rd_centre;
                 s6_next.ais     = 1'b0;
                 s6_next.starved = 1'b0;
@@ -519,12 +524,12 @@ module cpd_mapper_c3
             end else begin
               s6_next.sdata = s6_decision;
             end
-          end else if (s6_count != '0) begin
-            if (s6_st.ais || s6_loss) begin
-              s6_next.ais = 1'b1;
-            end else if (s6_over) begin
-              s6_next.ais = 1'b1;
-              s6_slip     = 1'b1;
+          end else if ((s6_count != '0) && !s6_st.ais) begin
+            if (s6_over) begin
+              // the bytes this read needed are gone, so the read position jumps to the centre
+              s6_next.rd = s6_rd_centre;
+              s6_slip    = 1'b1;
+              s6_skip    = 1'b1;
             end else if (s6_under) begin
               // an underflow sends ones and waits for data rather than repeating bits
               s6_next.starved = 1'b1;
@@ -534,7 +539,7 @@ module cpd_mapper_c3
               s6_next.starved = 1'b0;
             end
           end
-          if (s6_next.rd == s6_st.rd) begin
+          if ((s6_next.rd == s6_st.rd) || s6_skip) begin
             s6_data = kind_fixed(s6.kind, s6_st.sdata) | low_mask(s6_count);
           end else begin
             s6_data = kind_fixed(s6.kind, s6_st.sdata) | low_bits(s6_bits, s6_count);
@@ -544,7 +549,10 @@ module cpd_mapper_c3
       end
     endcase
 
-    if (s6.kind == K_J1) begin
+    if (!s6.tu3) begin
+      s6_next.b3_prev = '0;
+      s6_next.b3_acc  = '0;
+    end else if (s6.kind == K_J1) begin
       s6_next.b3_prev = s6_st.b3_acc;
       s6_next.b3_acc  = s6_data;
     end else if (s6.kind >= K_J1) begin

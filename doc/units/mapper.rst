@@ -345,3 +345,192 @@ the read pattern. Measured by ``python3 -m pytest -q -s dv/unit/test_mapper.py -
      - 40
      - 41
      - 0
+
+E3 and DS3 add path
+-------------------
+
+A group of 21 bus slots in E3 or DS3 mode is mapped by three blocks beside the E1 path. ``cpd_group_time``
+makes the two group time bases. The group engine (``cpd_mapper_group``) takes the group's byte stream off the
+ingress bus into a store of its own. The C-3 builder (``cpd_mapper_c3``) maps each stream into a C-3, adds the
+VC-3 overhead and the TU-3 pointer, and gives the TUG-3 byte of every VC-4 position with the latency
+``MAP_LAT`` of the E1 builder, so the TUG-3 multiplexer can take each TUG-3 from either builder.
+
+Group time bases
+~~~~~~~~~~~~~~~~
+
+Each time base is a 16-bit count in sixteenths of the tributary's nominal UI with a modulo-405 accumulator.
+In every cycle the accumulator adds ``GTB_STEP_E3`` or ``GTB_STEP_DS3`` modulo 405 and the count adds the
+whole part of the step plus the carry. Both are zero in the first cycle after reset.
+
+Group engine
+~~~~~~~~~~~~
+
+The engine counts visits by the sequence rule of the E1 ingress side. The count of a cycle is the slot that
+the rule expects in it, and a pass is a run of cycles whose count lies in one group. The state of a group
+(mode, write count, last stamp, unfinished word, loss, fresh count, pass count) is read from its state RAM at
+the first cycle of a pass, held in registers through the pass and written back at the first cycle of the next
+pass. A pass of the same group that follows directly, as after a break, keeps the registers. A visit that the
+sequence rule ignores delivers no byte, but it still belongs to the pass.
+
+A commit marks every group. A marked group takes its mode from ``mode_i`` at the first cycle of its next pass.
+A change of mode restarts the group lost with its write count kept. A pass without a byte is counted when the
+group's next pass is loaded, and ``loss_rotations_i`` such passes in a row declare the group lost. Loss clears
+when 16 bytes have arrived after it. Every group starts lost after reset.
+
+Bytes are packed into 64-bit words as on the E1 side. The store holds 16 words per group, even words in one RAM
+and odd words in the other, so the two bytes at the read position are always read in one cycle. With W bytes
+written, bytes 8 floor(W / 8) - 120 to W - 1 are held. The published entry (write count, last stamp, loss,
+fresh count and unfinished word) is written at every visit of the group. A byte offered in cycle v can be read
+for every C-3 byte that ``tm_i`` presents in cycle v - 3 or later. After reset the engine clears its RAMs for
+3N cycles and ignores the bus meanwhile.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``loss_rotations_i``
+     - in
+     - Passes without a byte that declare loss
+   * - ``mode_i``, ``commit_i``
+     - in
+     - Mode of each group, and the commit that makes the groups take it
+   * - ``trib_slot_i``, ``trib_valid_i``, ``trib_data_i``, ``trib_stamp_i``
+     - in
+     - Tributary ingress visit
+   * - ``rd_en_i``, ``rd_group_i``, ``rd_byte_i``
+     - in
+     - Builder read of a group at a byte position
+   * - ``rd_wcnt_o``, ``rd_stamp_o``, ``rd_loss_o``, ``rd_fresh_o``, ``rd_window_o``
+     - out
+     - Published entry and the two bytes from the read position, one cycle after the read
+
+C-3 builder
+~~~~~~~~~~~
+
+The builder takes the TUG-3 configuration (``tug3_struct_i``, ``add_valid_i``, ``add_group_i``,
+``add_mode_i``) and ``j1_len64_i`` at the frame start of its own stream. A TUG-3 is equipped when it is
+TU-3-structured and names a group in E3 or DS3 mode. Every TU-3 carries pointer 595 (H1 0x6A, H2 0x53, H3
+0x00), which puts the VC-3 in rows 0 to 8 of TUG-3 columns 1 to 85. H1 is 0x9A in the frame in which the TU-3
+appears or becomes equipped. Column 0 rows 3 to 8 carry fixed stuff.
+
+.. list-table:: VC-3 overhead
+   :header-rows: 1
+
+   * - Byte
+     - Equipped
+     - Unequipped
+   * - J1
+     - Trace byte ``tm.frame`` mod 16 (mod 64 with ``j1_len64_i``) of the group, read through ``j1_rd_*``
+     - 0x00
+   * - B3
+     - BIP-8 over the previous VC-3 as sent, 0x00 in the frame in which the TU-3 appears
+     - The same
+   * - C2
+     - 0x04
+     - 0x00
+   * - G1
+     - ``g1_rei_i`` and ``g1_rdi_i`` of the TUG-3
+     - 0x00
+   * - F2, H4, F3, K3, N1
+     - 0x00
+     - 0x00
+
+The C-3 layouts are those of ITU-T G.707, 10.1.2.1 (DS3, one subframe per row) and 10.1.2.2 (E3, three
+subframes of three rows). Fixed stuff and O bits are 0, a justification bit that carries no data is 0, and
+all five control bits of an opportunity are sent equal. Every data bit of a byte lies at its least significant
+end, so a byte takes its data bits straight from the store window at the read position.
+
+The opportunities of a subframe are decided at its first byte, which is fixed stuff. The fill is measured in
+sixteenths of a UI as for an E1, ::
+
+   e = 128 (W - 1) + D - 16 R - 4608
+
+where W is the published write count, D the age of the last byte on the group time base (0 when negative,
+clamped to 4095) and R the read position in bits, so the centre is 288 bits. A DS3 sends S as data when
+e >= 0. An E3 sends S1 and S2 as data when e > 8, neither when e < -8, and S2 alone otherwise. The centre
+covers a byte that waits a whole rotation for its visit (about 193 DS3 bits) and the dip of a row, and the
+store holds 120 bytes, far more than the centre needs.
+
+The state of each TUG-3 (read position, decisions of the subframe, AIS, starvation, path identity and B3)
+sits in registers, because at N = 1 the same TUG-3 comes back every third cycle. The read position is taken
+two stages before the byte is built, which is one cycle after the write of the previous byte of that TUG-3.
+Decisions and re-centres only happen at fixed stuff bytes, so the position that addressed the store is
+still valid when the byte is built.
+
+Loss, unequipped and slips
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Loss is sampled at each decision. A lost group sends all ones in its data bits with the nominal
+opportunities (S2 of each E3 subframe, S of DS3 rows 2, 5 and 8), which gives 4,296 and 5,592 bits per C-3,
+and a valid POH. A path in AIS restarts at the first decision of a VC-3 at which the group is not lost and
+holds at least 48 fresh bytes, and the read position is then set 288 bits behind the arrived bit count
+8 (W - 1) + round(D / 16). A newly equipped TU-3 starts in AIS. The 48 bytes keep the re-centre on bytes that
+arrived after the loss, since the 16 that clear the loss hold only 128 bits.
+
+An underflow sends ones in the byte's data bits and keeps the read position, and it counts once per episode
+unless D >= 3584, which means that the tributary has stopped. An overflow sends ones in that byte and moves the
+read position to the centre. Each slip pulses ``slip_o``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``tm_i``, ``gtb_e3_i``, ``gtb_ds3_i``
+     - in
+     - Add timing and the group time bases of the same cycle
+   * - ``tug3_struct_i``, ``add_valid_i``, ``add_group_i``, ``add_mode_i``
+     - in
+     - Structure of each TUG-3 and the group that it carries, with that group's mode
+   * - ``j1_len64_i``
+     - in
+     - 64-byte J1 traces
+   * - ``g1_rei_i``, ``g1_rdi_i``
+     - in
+     - G1 fields of each TUG-3
+   * - ``grp_rd_*``, ``grp_*_i``
+     - out, in
+     - Read of the group engine
+   * - ``j1_rd_en_o``, ``j1_rd_group_o``, ``j1_rd_pos_o``, ``j1_rd_data_i``
+     - out, in
+     - Trace read, answered one cycle later
+   * - ``beat_o``
+     - out
+     - Add stream with the TUG-3 byte in every TUG-3 column, ``tm_i.pos`` delayed ``MAP_LAT`` cycles
+   * - ``tu3_o``, ``tug3_o``
+     - out
+     - The byte belongs to TUG-3 ``tug3_o``, which is TU-3-structured, with ``beat_o``
+   * - ``slip_o``
+     - out
+     - Pulse on a store slip
+
+Verification of the E3 and DS3 path
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/unit/test_mapper_c3.py`` drives the three blocks through ``dv/unit/cpd_mapper_c3_tb.sv``, which answers
+the trace read from a fixed function of group and position. The test generates each tributary on its own
+clock, stamps every byte from its first bit, offers it at a random allowed visit after its last bit and obeys
+the sequence rule. It parses ``beat_o`` with its own pointer interpreter and C-3 demapper and checks every bit
+against the source.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - Checks
+   * - ``test_mapper_c3_traffic``
+     - N = 1, 26 frames
+     - E3 at -20 ppm and DS3 at +20 ppm beside an E1-mode group with bytes on its visits, every bit once and
+       in order, each decision against the fill rule, true fill within 2 bits of the centre, equal control
+       bits, zero fixed bits, pointer and NDF, fixed stuff, J1, B3, C2, G1 through a change, an unequipped
+       TU-3 that later becomes TUG-2-structured, slot breaks on a first and a last visit, an E3 stop with AIS
+       at the nominal rate and a restart on fresh bytes at a VC-3 start, and both time bases every cycle and
+       over every frame
+   * - ``test_mapper_c3_equip``
+     - N = 1, 16 frames
+     - E3 at +20 ppm and DS3 at 0 ppm with 64-byte traces, a DS3 equipped in frame 8 with NDF and a re-centred
+       first VC-3, and a DS3 stop with the DS3 nominal rows in its AIS

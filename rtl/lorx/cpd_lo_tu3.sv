@@ -1,0 +1,650 @@
+module cpd_lo_tu3
+  import cpd_pkg::*;
+(
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  cpd_tx_beat_t              beat_i,
+    output cpd_vc3_beat_t             vc3_o,
+    output cpd_tu3_sts_t  [TUG3S-1:0] sts_o,
+    output logic          [TUG3S-1:0] ptr_inc_o,
+    output logic          [TUG3S-1:0] ptr_dec_o,
+    output logic          [TUG3S-1:0] ptr_ndf_o
+);
+
+  localparam int unsigned TUG3_COL_W = 7;
+  localparam int unsigned SEQ_W = 10;
+  localparam int unsigned SEQ_LAST = ROWS * TUG3_COLS - 1;
+  localparam tu3_ptr_t PTR_MAX = tu3_ptr_t'(TU3_OFFSETS - 1);
+  localparam tu3_ptr_t I_BITS = tu3_ptr_t'(10'h2AA);
+  localparam tu3_ptr_t D_BITS = tu3_ptr_t'(10'h155);
+  localparam logic [2:0] INV_TO_LOP = 3'd7;
+  localparam logic [1:0] RUN_ACCEPT = 2'd3;
+
+  typedef enum logic [1:0] {
+    TU_NORM = 2'd0,
+    TU_AIS  = 2'd1,
+    TU_LOP  = 2'd2
+  } tu_state_e;
+
+  typedef enum logic [2:0] {
+    EV_NORM = 3'd0,
+    EV_INC  = 3'd1,
+    EV_DEC  = 3'd2,
+    EV_NDF  = 3'd3,
+    EV_NEW  = 3'd4,
+    EV_AIS  = 3'd5,
+    EV_INV  = 3'd6
+  } ev_e;
+
+  // what the pointer word of this frame left for H3 and offset 0
+  typedef enum logic [1:0] {
+    PEND_NONE  = 2'd0,
+    PEND_INC   = 2'd1,
+    PEND_DEC   = 2'd2,
+    PEND_ALIGN = 2'd3
+  } pend_e;
+
+  typedef enum logic [2:0] {
+    KIND_NONE  = 3'd0,
+    KIND_H1    = 3'd1,
+    KIND_H2    = 3'd2,
+    KIND_H3    = 3'd3,
+    KIND_STUFF = 3'd4,
+    KIND_DATA  = 3'd5
+  } kind_e;
+
+  typedef struct packed {
+    tu_state_e        state;
+    tu3_ptr_t         off;
+    tu3_ptr_t         act;
+    tu3_ptr_t         new_off;
+    logic [1:0]       new_cnt;
+    logic [1:0]       ais_cnt;
+    logic [2:0]       inv_cnt;
+    byte_t            h1;
+    logic             h1_seen;
+    pend_e            pend;
+    logic             live;
+    logic             mark_ndf;
+    logic             mark_inc;
+    logic             fast;
+    logic             hold;
+    logic             renew_seen;
+    logic             seen;
+    logic [SEQ_W-1:0] next_seq;
+  } entry_t;
+
+  function automatic entry_t entry_reset();
+    entry_t e;
+    e = '0;
+    e.state = TU_LOP;
+    e.pend = PEND_NONE;
+    return e;
+  endfunction
+
+  // TU-AIS forced by the carrying VC-4, the pointer is kept
+  function automatic entry_t entry_ais(entry_t e);
+    entry_t r;
+    r          = e;
+    r.state    = TU_AIS;
+    r.new_cnt  = '0;
+    r.ais_cnt  = '0;
+    r.inv_cnt  = '0;
+    r.h1_seen  = 1'b0;
+    r.pend     = PEND_NONE;
+    r.live     = 1'b0;
+    r.mark_ndf = 1'b0;
+    r.mark_inc = 1'b0;
+    r.fast     = 1'b0;
+    r.hold     = 1'b0;
+    return r;
+  endfunction
+
+  function automatic logic near(logic [3:0] bits, logic [3:0] pattern);
+    return $countones(bits ^ pattern) <= 1;
+  endfunction
+
+  function automatic logic majority(tu3_ptr_t bits);
+    return $countones(bits) >= 3;
+  endfunction
+
+  function automatic logic [1:0] run_step(logic [1:0] count);
+    return (count == RUN_ACCEPT) ? count : count + 1'b1;
+  endfunction
+
+  function automatic tu3_ptr_t ptr_step(tu3_ptr_t value, logic up);
+    if (up) return (value == PTR_MAX) ? '0 : value + 1'b1;
+    else return (value == '0) ? PTR_MAX : value - 1'b1;
+  endfunction
+
+  // input register
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the labels locate every byte, so the line position, j1 and the multiframe fields go unused
+  cpd_tx_beat_t beat_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_q <= '0;
+    end else begin
+      beat_q <= beat_i;
+    end
+  end
+
+  // locate, first half: TUG-3 column from the VC-4 column
+  typedef struct packed {
+    logic                  valid;
+    slot_t                 slot;
+    logic                  ais;
+    logic                  renew;
+    logic                  tug3;
+    logic [7:0]            rest;
+    logic [TUG3_COL_W-1:0] col;
+    row_t                  row;
+    byte_t                 data;
+  } locate_t;
+
+  locate_t        loc;
+  locate_t        loc_q;
+  logic    [ 7:0] loc_rest;
+  logic    [15:0] loc_third;
+
+  // (c - 3) x 171 / 512 is (c - 3) div 3 for every column up to 260
+  always_comb begin
+    loc_rest = 8'(beat_q.side.vc4_col - vc4_col_t'(3));
+    loc_third = 16'(loc_rest) * 16'd171;
+    loc.valid = !beat_q.soh;
+    loc.slot = beat_q.pos.slot;
+    loc.ais = beat_q.side.au_ais | beat_q.side.squelch;
+    loc.renew = beat_q.side.renew;
+    loc.tug3  = beat_q.pl && (beat_q.side.vc4_col >= vc4_col_t'(3)) &&
+        (beat_q.side.vc4_col < vc4_col_t'(VC4_COLS)) && (beat_q.side.vc4_row < row_t'(ROWS));
+    loc.rest = loc_rest;
+    loc.col = TUG3_COL_W'(loc_third >> 9);
+    loc.row = beat_q.side.vc4_row;
+    loc.data = beat_q.data;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loc_q <= '0;
+    end else begin
+      loc_q <= loc;
+    end
+  end
+
+  // locate, second half: TUG-3 number, byte kind, offset and sequence number
+  typedef struct packed {
+    logic             valid;
+    slot_t            slot;
+    logic             ais;
+    logic             renew;
+    logic             tug3;
+    tug3_t            index;
+    kind_e            kind;
+    tu3_ptr_t         offset;
+    logic [SEQ_W-1:0] seq;
+    byte_t            data;
+  } byte_info_t;
+
+  byte_info_t       info;
+  byte_info_t       info_q;
+  logic       [1:0] info_k;
+  tu3_ptr_t         row_base;
+
+  always_comb begin
+    info_k = 2'(loc_q.rest - 8'(loc_q.col) * 8'd3);
+    unique case (loc_q.row)
+      ROW_W'(0): row_base = tu3_ptr_t'(7 * VC3_COLS);
+      ROW_W'(1): row_base = tu3_ptr_t'(8 * VC3_COLS);
+      ROW_W'(2): row_base = tu3_ptr_t'(0);
+      ROW_W'(3): row_base = tu3_ptr_t'(1 * VC3_COLS);
+      ROW_W'(4): row_base = tu3_ptr_t'(2 * VC3_COLS);
+      ROW_W'(5): row_base = tu3_ptr_t'(3 * VC3_COLS);
+      ROW_W'(6): row_base = tu3_ptr_t'(4 * VC3_COLS);
+      ROW_W'(7): row_base = tu3_ptr_t'(5 * VC3_COLS);
+      default:   row_base = tu3_ptr_t'(6 * VC3_COLS);
+    endcase
+
+    info.valid  = loc_q.valid;
+    info.slot   = loc_q.slot;
+    info.ais    = loc_q.ais;
+    info.renew  = loc_q.renew;
+    info.tug3   = loc_q.tug3;
+    info.index  = tug3_index(loc_q.slot, info_k);
+    info.offset = row_base + tu3_ptr_t'(loc_q.col) - 1'b1;
+    info.seq    = SEQ_W'(loc_q.row) * SEQ_W'(TUG3_COLS) + SEQ_W'(loc_q.col);
+    info.data   = loc_q.data;
+    if (loc_q.col != '0) info.kind = KIND_DATA;
+    else if (loc_q.row == ROW_W'(0)) info.kind = KIND_H1;
+    else if (loc_q.row == ROW_W'(1)) info.kind = KIND_H2;
+    else if (loc_q.row == ROW_W'(2)) info.kind = KIND_H3;
+    else info.kind = KIND_STUFF;
+    if (!loc_q.tug3) info.kind = KIND_NONE;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      info_q <= '0;
+    end else begin
+      info_q <= info;
+    end
+  end
+
+  // interpreter state, one entry per TUG-3 in flops
+  entry_t           entry_q     [TUG3S];
+  logic     [N-1:0] slot_ais;
+
+  entry_t           cur;
+  entry_t           nxt;
+  logic             proc_tu3;
+  logic             gap;
+  tu3_ptr_t         value;
+  tu3_ptr_t         flips;
+  logic             ndf_on;
+  logic             ndf_off;
+  logic             in_range;
+  logic             i_major;
+  logic             d_major;
+  ev_e              ev;
+  logic             fast_new;
+  logic             take_new;
+  logic             inv_hit;
+  logic             run_end;
+  logic             to_norm;
+  logic             to_ais;
+  logic             to_lop;
+  logic             take_inc;
+  logic             take_dec;
+  logic             take_ndf;
+  logic             realign;
+  logic             emit;
+  logic             emit_inc;
+  logic             emit_dec;
+  logic             emit_ndf;
+  tu3_ptr_t         emit_offset;
+
+  assign proc_tu3 = info_q.valid && info_q.tug3 && !info_q.ais;
+  assign cur      = entry_q[info_q.index];
+
+  // pointer word classification, in the order of the AU-4 interpreter
+  always_comb begin
+    value    = {cur.h1[1:0], info_q.data};
+    flips    = value ^ cur.off;
+    ndf_on   = near(cur.h1[7:4], NDF_ENABLE);
+    ndf_off  = near(cur.h1[7:4], NDF_NORMAL);
+    in_range = value <= PTR_MAX;
+    i_major  = majority(flips & I_BITS);
+    d_major  = majority(flips & D_BITS);
+  end
+
+  always_comb begin
+    nxt          = cur;
+    gap          = 1'b0;
+    ev           = EV_INV;
+    fast_new     = 1'b0;
+    take_new     = 1'b0;
+    inv_hit      = 1'b0;
+    run_end      = 1'b0;
+    to_norm      = 1'b0;
+    to_ais       = 1'b0;
+    to_lop       = 1'b0;
+    take_inc     = 1'b0;
+    take_dec     = 1'b0;
+    take_ndf     = 1'b0;
+    realign      = 1'b0;
+    emit         = 1'b0;
+    emit_inc     = 1'b0;
+    emit_dec     = 1'b0;
+    emit_ndf     = 1'b0;
+    emit_offset  = info_q.offset;
+
+    // a byte missing from the sequence means the VC-4 was cut short upstream, so a pointer word may have
+    // gone by unseen and the entry waits for the next one before it issues bytes again
+    gap          = cur.seen && (info_q.seq != cur.next_seq);
+    nxt.seen     = 1'b1;
+    nxt.next_seq = (info_q.seq == SEQ_W'(SEQ_LAST)) ? '0 : info_q.seq + 1'b1;
+    if ((gap && cur.state == TU_NORM) || (info_q.renew && !cur.renew_seen)) begin
+      nxt.fast     = 1'b1;
+      nxt.hold     = (cur.state == TU_NORM);
+      nxt.live     = 1'b0;
+      nxt.pend     = PEND_NONE;
+      nxt.h1_seen  = 1'b0;
+      nxt.mark_ndf = 1'b0;
+      nxt.mark_inc = 1'b0;
+    end
+    nxt.renew_seen = info_q.renew;
+
+    unique case (info_q.kind)
+      KIND_H1: begin
+        nxt.h1      = info_q.data;
+        nxt.h1_seen = 1'b1;
+      end
+
+      KIND_H2: begin
+        if (nxt.h1_seen) begin
+          nxt.h1_seen = 1'b0;
+
+          if ((cur.h1 == 8'hFF) && (info_q.data == 8'hFF)) ev = EV_AIS;
+          else if (ndf_off && (cur.state == TU_NORM) && (flips == '0)) ev = EV_NORM;
+          else if (ndf_off && (cur.state == TU_NORM) && i_major && !d_major) ev = EV_INC;
+          else if (ndf_off && (cur.state == TU_NORM) && d_major && !i_major) ev = EV_DEC;
+          else if (ndf_on && in_range) ev = EV_NDF;
+          else if (ndf_off && in_range) ev = EV_NEW;
+          else ev = EV_INV;
+
+          // runs of equal words
+          nxt.ais_cnt = (ev == EV_AIS) ? run_step(cur.ais_cnt) : '0;
+          if (ev == EV_NEW) begin
+            if ((cur.new_cnt != '0) && (value == cur.new_off)) begin
+              nxt.new_cnt = run_step(cur.new_cnt);
+            end else begin
+              nxt.new_off = value;
+              nxt.new_cnt = 2'd1;
+            end
+          end else begin
+            nxt.new_cnt = '0;
+          end
+
+          // the first normal pointer after a gap or a source change is taken at once
+          fast_new = nxt.fast && (ev == EV_NEW);
+          take_new = (ev == EV_NEW) && ((nxt.new_cnt == RUN_ACCEPT) || fast_new);
+
+          unique case (cur.state)
+            TU_NORM: begin
+              inv_hit = (ev != EV_NORM) && (ev != EV_AIS) && !fast_new;
+              run_end = inv_hit && (cur.inv_cnt == INV_TO_LOP) && !take_new;
+              if (!run_end) begin
+                unique case (ev)
+                  EV_INC: begin
+                    nxt.off  = ptr_step(cur.off, 1'b1);
+                    take_inc = 1'b1;
+                  end
+                  EV_DEC: begin
+                    nxt.off  = ptr_step(cur.off, 1'b0);
+                    take_dec = 1'b1;
+                  end
+                  EV_NDF: begin
+                    nxt.off  = value;
+                    take_ndf = 1'b1;
+                    realign  = 1'b1;
+                  end
+                  EV_NEW: begin
+                    if (take_new) begin
+                      nxt.off = value;
+                      realign = 1'b1;
+                    end
+                  end
+                  default: ;
+                endcase
+              end
+              to_ais = (nxt.ais_cnt == RUN_ACCEPT);
+            end
+
+            TU_AIS: begin
+              inv_hit = (ev == EV_NEW) || (ev == EV_INV);
+              if (ev == EV_NDF) begin
+                nxt.off  = value;
+                take_ndf = 1'b1;
+                to_norm  = 1'b1;
+              end else if (take_new) begin
+                nxt.off = value;
+                to_norm = 1'b1;
+              end
+            end
+
+            default: begin
+              if (take_new) begin
+                nxt.off = value;
+                to_norm = 1'b1;
+              end
+              to_ais = (nxt.ais_cnt == RUN_ACCEPT);
+            end
+          endcase
+
+          // eight counted words in a row, a new pointer counts until it is taken
+          nxt.inv_cnt = inv_hit ? cur.inv_cnt + 1'b1 : '0;
+          to_lop = inv_hit && (cur.inv_cnt == INV_TO_LOP) && !to_norm && !take_new;
+
+          if (to_norm) nxt.state = TU_NORM;
+          else if (to_ais) nxt.state = TU_AIS;
+          else if (to_lop) nxt.state = TU_LOP;
+          if (nxt.state != cur.state) begin
+            nxt.ais_cnt = '0;
+            nxt.new_cnt = '0;
+            nxt.inv_cnt = '0;
+          end
+          if (to_norm && (ev == EV_NDF)) nxt.inv_cnt = 3'd1;
+
+          // what the next H3 and offset 0 do, a wait ends only with a new alignment
+          if (nxt.state != TU_NORM) begin
+            nxt.pend = PEND_NONE;
+            nxt.live = 1'b0;
+            nxt.hold = 1'b0;
+          end else if (to_norm || realign ||
+                       (nxt.hold && (ev inside {EV_NORM, EV_INC, EV_DEC}))) begin
+            nxt.pend = PEND_ALIGN;
+            nxt.hold = 1'b0;
+          end else if (take_inc) begin
+            nxt.pend = PEND_INC;
+          end else if (take_dec) begin
+            nxt.pend = PEND_DEC;
+          end else begin
+            nxt.pend = PEND_NONE;
+          end
+          nxt.fast = 1'b0;
+        end
+      end
+
+      KIND_H3: begin
+        if (nxt.pend == PEND_DEC) begin
+          // H3 carries the byte ahead of offset 0 under the new pointer
+          emit        = nxt.live && !nxt.hold && (nxt.state == TU_NORM);
+          emit_dec    = 1'b1;
+          emit_offset = PTR_MAX;
+          nxt.act     = nxt.off;
+          nxt.pend    = PEND_NONE;
+        end
+      end
+
+      KIND_DATA: begin
+        emit = 1'b1;
+        if (info_q.offset == '0 && nxt.pend != PEND_NONE) begin
+          nxt.act = nxt.off;
+          if (nxt.pend == PEND_INC) begin
+            emit         = 1'b0;
+            nxt.mark_inc = nxt.live;
+          end else begin
+            // a decrement still pending here lost its H3 in a gap, so it is taken as a new alignment
+            nxt.live     = (nxt.state == TU_NORM);
+            nxt.mark_ndf = 1'b1;
+          end
+          nxt.pend = PEND_NONE;
+        end
+        emit = emit && nxt.live && !nxt.hold && (nxt.state == TU_NORM);
+      end
+
+      default: ;
+    endcase
+
+    if (emit) begin
+      emit_ndf     = nxt.mark_ndf;
+      emit_inc     = nxt.mark_inc;
+      nxt.mark_ndf = 1'b0;
+      nxt.mark_inc = 1'b0;
+    end
+
+    if (!emit) emit_dec = 1'b0;
+  end
+
+  // write back, AU-AIS and squelch put every TU-3 of the slot into AIS at once
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int e = 0; e < int'(TUG3S); e++) entry_q[e] <= entry_reset();
+      slot_ais <= '0;
+    end else begin
+      for (int s = 0; s < int'(N); s++) begin
+        for (int k = 0; k < int'(TUG3_PER_VC4); k++) begin
+          if (info_q.valid && info_q.ais && info_q.slot == slot_t'(s)) begin
+            entry_q[s*3+k] <= entry_ais(entry_q[s*3+k]);
+          end else if (proc_tu3 && info_q.index == tug3_t'(s * 3 + k)) begin
+            entry_q[s*3+k] <= nxt;
+          end
+        end
+      end
+      if (info_q.valid) slot_ais[info_q.slot] <= info_q.ais;
+    end
+  end
+
+  // pointer events for the host counters
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ptr_inc_o <= '0;
+      ptr_dec_o <= '0;
+      ptr_ndf_o <= '0;
+    end else begin
+      ptr_inc_o <= '0;
+      ptr_dec_o <= '0;
+      ptr_ndf_o <= '0;
+      if (proc_tu3) begin
+        ptr_inc_o[info_q.index] <= take_inc;
+        ptr_dec_o[info_q.index] <= take_dec;
+        ptr_ndf_o[info_q.index] <= take_ndf;
+      end
+    end
+  end
+
+  // status, a slot in AU-AIS or squelch shows TU-AIS on its TUG-3s before their entries are written
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sts_o <= '0;
+    end else begin
+      for (int s = 0; s < int'(N); s++) begin
+        for (int k = 0; k < int'(TUG3_PER_VC4); k++) begin
+          sts_o[s*3+k].ais <= slot_ais[s] || (entry_q[s*3+k].state == TU_AIS) || entry_q[s*3+k].hold;
+          sts_o[s*3+k].lop <= !slot_ais[s] && (entry_q[s*3+k].state == TU_LOP);
+        end
+      end
+    end
+  end
+
+  // VC-3 position of each issued byte, (offset - pointer) mod 765 split into row and column
+  typedef struct packed {
+    logic     valid;
+    tug3_t    index;
+    tu3_ptr_t offset;
+    tu3_ptr_t ptr;
+    byte_t    data;
+    logic     inc;
+    logic     dec;
+    logic     ndf;
+  } issue_t;
+
+  typedef struct packed {
+    logic     valid;
+    tug3_t    index;
+    tu3_ptr_t ptr;
+    byte_t    data;
+    logic     inc;
+    logic     dec;
+    logic     ndf;
+  } place_t;
+
+  issue_t                 issue_q;
+  place_t                 place_q;
+  tu3_ptr_t               place_index;
+  logic     [TU3_PTR_W:0] place_diff;
+  row_t                   place_row;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_q <= '0;
+    end else begin
+      issue_q <= '{
+          valid: proc_tu3 && emit,
+          index: info_q.index,
+          offset: emit_offset,
+          ptr: nxt.act,
+          data: info_q.data,
+          inc: emit_inc,
+          dec: emit_dec,
+          ndf: emit_ndf
+      };
+    end
+  end
+
+  assign place_diff = {1'b0, issue_q.offset} - {1'b0, issue_q.ptr};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      place_q     <= '0;
+      place_index <= '0;
+    end else begin
+      place_q <= '{
+          valid: issue_q.valid,
+          index: issue_q.index,
+          ptr: issue_q.ptr,
+          data: issue_q.data,
+          inc: issue_q.inc,
+          dec: issue_q.dec,
+          ndf: issue_q.ndf
+      };
+      place_index <= place_diff[TU3_PTR_W] ? place_diff[TU3_PTR_W-1:0] + tu3_ptr_t'(TU3_OFFSETS) :
+          place_diff[TU3_PTR_W-1:0];
+    end
+  end
+
+  always_comb begin
+    place_row = '0;
+    for (int r = 1; r < int'(ROWS); r++) begin
+      if (place_index >= tu3_ptr_t'(r * VC3_COLS)) place_row = row_t'(r);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vc3_o <= '0;
+    end else begin
+      vc3_o <= '{
+          valid: place_q.valid,
+          tug3: place_q.index,
+          row: place_row,
+          col: VC3_COL_W'(place_index - tu3_ptr_t'(place_row) * tu3_ptr_t'(VC3_COLS)),
+          data: place_q.data,
+          inc: place_q.inc,
+          dec: place_q.dec,
+          ndf: place_q.ndf,
+          ptr: place_q.ptr
+      };
+    end
+  end
+
+`ifndef SYNTHESIS
+  cpd_tu3_index_range :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+    info_q.valid && info_q.tug3 |-> (int'(info_q.index) < int'(TUG3S)));
+  cpd_tu3_col_range :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+    loc_q.valid && loc_q.tug3 |-> (int'(loc_q.col) < int'(TUG3_COLS)) && (loc_q.rest - 8'(loc_q.col) * 8'd3 < 8'd3));
+  cpd_tu3_ptr_range :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+    issue_q.valid |-> (issue_q.ptr <= PTR_MAX) && (issue_q.offset <= PTR_MAX));
+  cpd_tu3_vc3_range :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+    vc3_o.valid |-> (vc3_o.row < row_t'(ROWS)) && (vc3_o.col < VC3_COL_W'(VC3_COLS)));
+  cpd_tu3_one_mark :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+    vc3_o.valid |-> !(vc3_o.inc && vc3_o.dec));
+  cpd_tu3_dec_on_h3 :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+    proc_tu3 && emit_dec |-> info_q.kind == KIND_H3);
+  cpd_tu3_no_pointer_byte_out :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+    proc_tu3 && emit |-> info_q.kind inside {KIND_H3, KIND_DATA});
+  cpd_tu3_one_event :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) $onehot0(
+      ptr_inc_o | ptr_dec_o | ptr_ndf_o
+  ));
+`endif
+
+endmodule

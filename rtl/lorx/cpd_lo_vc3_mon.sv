@@ -1,0 +1,394 @@
+module cpd_lo_vc3_mon
+  import cpd_pkg::*;
+#(
+    localparam int unsigned EXP_W = TUG3_W + 4
+) (
+    input logic clk,
+    input logic rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // only the trace and consequent action enables apply to a VC-3
+    input cpd_cfg_lo_t cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // VC-3 bytes and interpreter states
+    input cpd_vc3_beat_t             vc3_i,
+    input cpd_tu3_sts_t  [TUG3S-1:0] tu3_sts_i,
+
+    // expected J1 trace, answered one cycle after the address
+    output logic              exp_re_o,
+    output logic  [EXP_W-1:0] exp_addr_o,
+    input  byte_t             exp_i,
+
+    // VC-3 bytes, none while consequent TU-AIS holds
+    output cpd_vc3_beat_t vc3_o,
+
+    // B3 errors at each B3 byte and REI at each G1 byte
+    output logic        cnt_valid_o,
+    output tug3_t       cnt_tug3_o,
+    output logic        cnt_b3_o,
+    output logic  [3:0] cnt_b3_err_o,
+    output logic        cnt_rei_o,
+    output logic  [3:0] cnt_rei_val_o,
+
+    // path defects, hidden under TU-AIS and TU-LOP
+    output logic [TUG3S-1:0] tim_o,
+    output logic [TUG3S-1:0] uneq_o,
+    output logic [TUG3S-1:0] plm_o,
+    output logic [TUG3S-1:0] rdi_o,
+    output logic [TUG3S-1:0] squelch_o,
+
+    // accepted C2 of one VC-3, one cycle after the address
+    input  tug3_t sts_addr_i,
+    output byte_t c2_o,
+    output logic  c2_valid_o,
+
+    // accepted J1 trace of the selected VC-3
+    input  tug3_t       trace_sel_i,
+    input  logic  [3:0] trace_idx_i,
+    output byte_t       trace_byte_o,
+    output logic        trace_valid_o,
+    output logic        trace_change_o
+);
+
+  localparam logic [2:0] FILTER = 3'd5;
+  localparam logic [1:0] TIM_RUN = 2'd3;
+  localparam logic [7:0] C2_EQUIPPED = 8'h01;
+  localparam logic [3:0] REI_MAX = 4'd8;
+
+  typedef struct packed {
+    logic                 seen;
+    row_t                 next_row;
+    logic [VC3_COL_W-1:0] next_col;
+    byte_t                bip;
+    byte_t                bip_prev;
+    logic                 bip_run;
+    logic                 bip_ok;
+    byte_t                c2_cand;
+    logic [2:0]           c2_count;
+    byte_t                c2;
+    logic                 c2_valid;
+    logic                 rdi_cand;
+    logic [2:0]           rdi_count;
+    logic                 rdi;
+    logic [3:0]           j1_idx;
+    logic                 j1_sync;
+    logic                 j1_mis;
+    logic [6:0]           j1_crc;
+    logic [6:0]           j1_crc_rx;
+    logic [1:0]           tim_run;
+    logic                 tim;
+  } entry_t;
+
+  function automatic logic [2:0] filter_count(logic same, logic [2:0] count);
+    if (!same) return 3'd1;
+    else if (count == FILTER) return count;
+    else return count + 1'b1;
+  endfunction
+
+  function automatic logic label_mismatch(byte_t c2);
+    return (c2 != C2_UNEQ) && (c2 != C2_EQUIPPED) && (c2 != C2_ASYNC_C3);
+  endfunction
+
+  entry_t              entry_q  [TUG3S];
+
+  // input register, J1 trace index and expected byte lookup
+  cpd_vc3_beat_t       in_q;
+  logic                in_j1;
+  logic          [3:0] in_idx;
+  logic                in_early;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_q <= '0;
+    end else begin
+      in_q <= vc3_i;
+    end
+  end
+
+  always_comb begin
+    in_j1    = in_q.valid && (in_q.row == '0) && (in_q.col == '0);
+    in_idx   = in_q.data[7] ? 4'd0 : entry_q[in_q.tug3].j1_idx + 1'b1;
+    in_early = in_q.data[7] && (entry_q[in_q.tug3].j1_idx != 4'd15);
+  end
+
+  assign exp_re_o   = in_j1;
+  assign exp_addr_o = {in_q.tug3, in_idx};
+
+  cpd_vc3_beat_t       mon_q;
+  logic                mon_j1;
+  logic          [3:0] mon_idx;
+  logic                mon_early;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mon_q     <= '0;
+      mon_j1    <= 1'b0;
+      mon_idx   <= '0;
+      mon_early <= 1'b0;
+    end else begin
+      mon_q     <= in_q;
+      mon_j1    <= in_j1;
+      mon_idx   <= in_idx;
+      mon_early <= in_early;
+    end
+  end
+
+  // byte checks, one VC-3 per cycle
+  entry_t       cur;
+  entry_t       nxt;
+  logic         cont;
+  logic         poh;
+  logic         poh_b3;
+  logic         poh_c2;
+  logic         poh_g1;
+  logic   [3:0] b3_err;
+  logic         b3_checked;
+  logic   [3:0] rei;
+  logic   [6:0] crc_end;
+  logic         msg_done;
+  logic         msg_mis;
+  logic         squelch_now;
+
+  assign cur = entry_q[mon_q.tug3];
+
+  always_comb begin
+    nxt = cur;
+    cont = cur.seen && !mon_q.ndf && (mon_q.row == cur.next_row) && (mon_q.col == cur.next_col);
+    poh = mon_q.col == '0;
+    poh_b3 = poh && (mon_q.row == ROW_W'(1));
+    poh_c2 = poh && (mon_q.row == ROW_W'(2));
+    poh_g1 = poh && (mon_q.row == ROW_W'(3));
+    b3_err = 4'($countones(mon_q.data ^ cur.bip_prev));
+    b3_checked = 1'b0;
+    rei = (mon_q.data[7:4] <= REI_MAX) ? mon_q.data[7:4] : '0;
+    crc_end = crc7_update(cur.j1_crc, mon_q.data);
+    msg_done = 1'b0;
+    msg_mis = 1'b0;
+
+    nxt.seen = 1'b1;
+    if (mon_q.col == VC3_COL_W'(VC3_COLS - 1)) begin
+      nxt.next_col = '0;
+      nxt.next_row = (mon_q.row == ROW_W'(ROWS - 1)) ? '0 : mon_q.row + 1'b1;
+    end else begin
+      nxt.next_col = mon_q.col + 1'b1;
+      nxt.next_row = mon_q.row;
+    end
+    if (!cont) begin
+      nxt.bip_run = 1'b0;
+      nxt.bip_ok  = 1'b0;
+      nxt.j1_sync = 1'b0;
+    end
+
+    // B3 over every byte from one J1 to the next
+    if (mon_j1) begin
+      nxt.bip_prev = cur.bip;
+      nxt.bip_ok   = nxt.bip_run;
+      nxt.bip_run  = 1'b1;
+      nxt.bip      = mon_q.data;
+    end else begin
+      nxt.bip = cur.bip ^ mon_q.data;
+    end
+    if (poh_b3) b3_checked = nxt.bip_ok;
+
+    // signal label and RDI, each taken after five equal frames
+    if (poh_c2) begin
+      nxt.c2_count = filter_count(mon_q.data == cur.c2_cand, cur.c2_count);
+      nxt.c2_cand  = mon_q.data;
+      if (nxt.c2_count == FILTER) begin
+        nxt.c2       = mon_q.data;
+        nxt.c2_valid = 1'b1;
+      end
+    end
+    if (poh_g1) begin
+      nxt.rdi_count = filter_count(mon_q.data[3] == cur.rdi_cand, cur.rdi_count);
+      nxt.rdi_cand  = mon_q.data[3];
+      if (nxt.rdi_count == FILTER) nxt.rdi = mon_q.data[3];
+    end
+
+    // J1 trace, compared byte by byte, judged only when its CRC-7 passes
+    if (mon_j1) begin
+      nxt.j1_idx = mon_idx;
+      if (mon_early && nxt.j1_sync) begin
+        msg_done = 1'b1;
+        msg_mis  = 1'b1;
+      end
+      if (mon_idx == 4'd0) begin
+        nxt.j1_sync   = 1'b1;
+        nxt.j1_mis    = (mon_q.data != exp_i);
+        nxt.j1_crc    = crc7_update('0, 8'h80);
+        nxt.j1_crc_rx = mon_q.data[6:0];
+      end else begin
+        nxt.j1_mis = nxt.j1_mis | (mon_q.data != exp_i);
+        nxt.j1_crc = crc_end;
+      end
+      if ((mon_idx == 4'd15) && nxt.j1_sync && (crc_end == cur.j1_crc_rx)) begin
+        msg_done = 1'b1;
+        msg_mis  = nxt.j1_mis;
+      end
+    end
+
+    if (!cfg_i.tim_en) begin
+      nxt.tim     = 1'b0;
+      nxt.tim_run = '0;
+    end else if (msg_done) begin
+      if (msg_mis != cur.tim) begin
+        if (cur.tim_run == TIM_RUN - 1'b1) begin
+          nxt.tim     = msg_mis;
+          nxt.tim_run = '0;
+        end else begin
+          nxt.tim_run = cur.tim_run + 1'b1;
+        end
+      end else begin
+        nxt.tim_run = '0;
+      end
+    end
+
+    squelch_now = (nxt.tim && cfg_i.ais_on_tim) ||
+        (nxt.c2_valid && (nxt.c2 == C2_UNEQ) && cfg_i.ais_on_uneq);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int t = 0; t < int'(TUG3S); t++) entry_q[t] <= '0;
+    end else begin
+      for (int t = 0; t < int'(TUG3S); t++) begin
+        if (mon_q.valid && (mon_q.tug3 == tug3_t'(t))) begin
+          entry_q[t] <= nxt;
+        end else if (!cfg_i.tim_en) begin
+          entry_q[t].tim     <= 1'b0;
+          entry_q[t].tim_run <= '0;
+        end
+      end
+    end
+  end
+
+  // output beat and counts
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vc3_o         <= '0;
+      cnt_valid_o   <= 1'b0;
+      cnt_tug3_o    <= '0;
+      cnt_b3_o      <= 1'b0;
+      cnt_b3_err_o  <= '0;
+      cnt_rei_o     <= 1'b0;
+      cnt_rei_val_o <= '0;
+    end else begin
+      vc3_o         <= mon_q;
+      vc3_o.valid   <= mon_q.valid && !squelch_now;
+      cnt_valid_o   <= mon_q.valid && (poh_b3 || poh_g1);
+      cnt_tug3_o    <= mon_q.tug3;
+      cnt_b3_o      <= poh_b3 && b3_checked;
+      cnt_b3_err_o  <= b3_checked ? b3_err : '0;
+      cnt_rei_o     <= poh_g1;
+      cnt_rei_val_o <= poh_g1 ? rei : '0;
+    end
+  end
+
+  // defect levels
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tim_o     <= '0;
+      uneq_o    <= '0;
+      plm_o     <= '0;
+      rdi_o     <= '0;
+      squelch_o <= '0;
+    end else begin
+      for (int t = 0; t < int'(TUG3S); t++) begin
+        logic shown;
+        shown = !tu3_sts_i[t].ais && !tu3_sts_i[t].lop;
+        tim_o[t] <= shown && entry_q[t].tim;
+        uneq_o[t] <= shown && entry_q[t].c2_valid && (entry_q[t].c2 == C2_UNEQ);
+        plm_o[t] <= shown && entry_q[t].c2_valid && label_mismatch(entry_q[t].c2);
+        rdi_o[t] <= shown && entry_q[t].rdi;
+        squelch_o[t] <= (entry_q[t].tim && cfg_i.ais_on_tim) ||
+            (entry_q[t].c2_valid && (entry_q[t].c2 == C2_UNEQ) && cfg_i.ais_on_uneq);
+      end
+    end
+  end
+
+  // accepted label read port
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c2_o       <= '0;
+      c2_valid_o <= 1'b0;
+    end else begin
+      c2_o       <= entry_q[sts_addr_i].c2;
+      c2_valid_o <= (int'(sts_addr_i) < int'(TUG3S)) && entry_q[sts_addr_i].c2_valid;
+    end
+  end
+
+  // accepted trace of the selected VC-3
+  logic              trace_ok;
+  tug3_t             trace_sel_q;
+  logic              trace_ok_q;
+  logic              trace_new;
+  logic              trace_hit;
+  logic              trace_hold;
+  logic  [15:0][7:0] trace_acc;
+
+  assign trace_ok = int'(trace_sel_i) < int'(TUG3S);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trace_sel_q <= '0;
+      trace_ok_q  <= 1'b0;
+    end else begin
+      trace_sel_q <= trace_sel_i;
+      trace_ok_q  <= trace_ok;
+    end
+  end
+
+  assign trace_new = (trace_sel_q != trace_sel_i) || (trace_ok_q != trace_ok);
+  assign trace_hit = mon_q.valid && trace_ok && !trace_new && (mon_q.tug3 == trace_sel_i);
+  assign trace_hold = (trace_ok && (tu3_sts_i[trace_sel_i].ais || tu3_sts_i[trace_sel_i].lop)) ||
+      (trace_hit && !cont);
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // this copy of the trace monitor only accepts, TIM is judged per VC-3 above
+  logic trace_tim_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  cpd_trace16 u_trace (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .tim_en_i        (1'b0),
+      .expected_i      ('0),
+      .clear_i         (trace_new),
+      .hold_i          (trace_hold),
+      .byte_valid_i    (trace_hit && mon_j1),
+      .byte_i          (mon_q.data),
+      .change_o        (trace_change_o),
+      .tim_o           (trace_tim_unused),
+      .accepted_o      (trace_acc),
+      .accepted_valid_o(trace_valid_o)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trace_byte_o <= '0;
+    end else begin
+      trace_byte_o <= trace_acc[trace_idx_i];
+    end
+  end
+
+`ifndef SYNTHESIS
+  cpd_vc3_mon_index_range :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+    vc3_i.valid |-> (int'(vc3_i.tug3) < int'(TUG3S)));
+  cpd_vc3_mon_position_range :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+    vc3_i.valid |-> (vc3_i.row < row_t'(ROWS)) && (vc3_i.col < VC3_COL_W'(VC3_COLS)));
+  cpd_vc3_mon_rei_range :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) cnt_valid_o |-> cnt_rei_val_o <= REI_MAX);
+  cpd_vc3_mon_b3_range :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) cnt_valid_o |-> cnt_b3_err_o <= 4'd8);
+  // the trace index is read a cycle before the J1 of the same VC-3 is written back
+  cpd_vc3_mon_j1_apart :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+    in_j1 && mon_j1 |-> in_q.tug3 != mon_q.tug3);
+  cpd_vc3_mon_no_beat_in_squelch :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+    mon_q.valid && squelch_now |=> !vc3_o.valid);
+`endif
+
+endmodule

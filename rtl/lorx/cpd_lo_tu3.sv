@@ -138,7 +138,7 @@ module cpd_lo_tu3
     logic                  ais;
     logic                  renew;
     logic                  tug3;
-    logic [7:0]            rest;
+    logic [8:0]            rest;
     logic [TUG3_COL_W-1:0] col;
     row_t                  row;
     byte_t                 data;
@@ -146,12 +146,12 @@ module cpd_lo_tu3
 
   locate_t        loc;
   locate_t        loc_q;
-  logic    [ 7:0] loc_rest;
+  logic    [ 8:0] loc_rest;
   logic    [15:0] loc_third;
 
   // (c - 3) x 171 / 512 is (c - 3) div 3 for every column up to 260
   always_comb begin
-    loc_rest = 8'(beat_q.side.vc4_col - vc4_col_t'(3));
+    loc_rest = beat_q.side.vc4_col - vc4_col_t'(3);
     loc_third = 16'(loc_rest) * 16'd171;
     loc.valid = !beat_q.soh;
     loc.slot = beat_q.pos.slot;
@@ -193,7 +193,7 @@ module cpd_lo_tu3
   tu3_ptr_t         row_base;
 
   always_comb begin
-    info_k = 2'(loc_q.rest - 8'(loc_q.col) * 8'd3);
+    info_k = 2'(loc_q.rest - 9'(loc_q.col) * 9'd3);
     unique case (loc_q.row)
       ROW_W'(0): row_base = tu3_ptr_t'(7 * VC3_COLS);
       ROW_W'(1): row_base = tu3_ptr_t'(8 * VC3_COLS);
@@ -625,7 +625,7 @@ module cpd_lo_tu3
     info_q.valid && info_q.tug3 |-> (int'(info_q.index) < int'(TUG3S)));
   cpd_tu3_col_range :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
-    loc_q.valid && loc_q.tug3 |-> (int'(loc_q.col) < int'(TUG3_COLS)) && (loc_q.rest - 8'(loc_q.col) * 8'd3 < 8'd3));
+    loc_q.valid && loc_q.tug3 |-> (int'(loc_q.col) < int'(TUG3_COLS)) && (loc_q.rest - 9'(loc_q.col) * 9'd3 < 9'd3));
   cpd_tu3_ptr_range :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
     issue_q.valid |-> (issue_q.ptr <= PTR_MAX) && (issue_q.offset <= PTR_MAX));

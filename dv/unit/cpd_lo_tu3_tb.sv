@@ -1,0 +1,220 @@
+module cpd_lo_tu3_tb
+  import cpd_pkg::*;
+#(
+    parameter int unsigned DEPTH = 1 << 20
+) (
+    input  logic        clk,
+    input  logic        rst_in_n,
+    input  logic        play,
+    output logic        done,
+    output int unsigned played
+);
+
+  localparam int unsigned BEAT_W = $bits(cpd_tx_beat_t);
+  localparam int unsigned EXP_DEPTH = TUG3S * 16;
+  localparam int unsigned EXP_W = TUG3_W + 4;
+  localparam int unsigned TAIL = 64;
+
+  logic        [BEAT_W-1:0] stream      [DEPTH];
+  byte_t                    expected    [1 << EXP_W];
+  int unsigned              length;
+  int                       capture;
+  cpd_cfg_lo_t              cfg;
+  tug3_t                    trace_sel;
+
+  cpd_tx_beat_t             beat;
+  cpd_vc3_beat_t            vc3;
+  cpd_vc3_beat_t            vc3_out;
+  cpd_tu3_sts_t [TUG3S-1:0] sts;
+  cpd_tu3_sts_t [TUG3S-1:0] sts_last;
+  logic         [TUG3S-1:0] ptr_inc;
+  logic         [TUG3S-1:0] ptr_dec;
+  logic         [TUG3S-1:0] ptr_ndf;
+  logic                     exp_re;
+  logic         [EXP_W-1:0] exp_addr;
+  byte_t                    exp_byte;
+  logic                     cnt_valid;
+  tug3_t                    cnt_tug3;
+  logic                     cnt_b3;
+  logic         [      3:0] cnt_b3_err;
+  logic                     cnt_rei;
+  logic         [      3:0] cnt_rei_val;
+  logic         [TUG3S-1:0] tim;
+  logic         [TUG3S-1:0] uneq;
+  logic         [TUG3S-1:0] plm;
+  logic         [TUG3S-1:0] rdi;
+  logic         [TUG3S-1:0] squelch;
+  logic         [TUG3S-1:0] tim_last;
+  logic         [TUG3S-1:0] uneq_last;
+  logic         [TUG3S-1:0] plm_last;
+  logic         [TUG3S-1:0] rdi_last;
+  tug3_t                    sts_addr;
+  tug3_t                    sts_addr_q;
+  byte_t                    c2;
+  logic                     c2_valid;
+  logic         [      3:0] trace_idx;
+  logic         [      3:0] trace_idx_q;
+  byte_t                    trace_byte;
+  logic                     trace_valid;
+  logic                     trace_change;
+
+  // reset held from time zero, since input ports start with random values
+  logic                     rst_n;
+  logic                     started = 1'b0;
+
+  assign rst_n = rst_in_n && started;
+
+  always @(posedge rst_in_n) started = 1'b1;
+
+  initial begin
+    string path;
+    int    value;
+    length = 0;
+    if ($value$plusargs("beats=%s", path)) begin
+      int fd;
+      logic [BEAT_W-1:0] word;
+      fd = $fopen(path, "r");
+      while ($fscanf(
+          fd, "%h\n", word
+      ) == 1) begin
+        stream[length] = word;
+        length++;
+      end
+      $fclose(fd);
+    end
+    for (int i = 0; i < (1 << EXP_W); i++) expected[i] = '0;
+    if ($value$plusargs("expected=%s", path)) begin
+      int fd;
+      int unsigned i;
+      byte_t b;
+      fd = $fopen(path, "r");
+      i  = 0;
+      while ($fscanf(
+          fd, "%h\n", b
+      ) == 1) begin
+        expected[i] = b;
+        i++;
+      end
+      $fclose(fd);
+    end
+    cfg = '0;
+    if ($value$plusargs("tim_en=%d", value)) cfg.tim_en = value[0];
+    if ($value$plusargs("ais_on_tim=%d", value)) cfg.ais_on_tim = value[0];
+    if ($value$plusargs("ais_on_uneq=%d", value)) cfg.ais_on_uneq = value[0];
+    trace_sel = '0;
+    if ($value$plusargs("trace_sel=%d", value)) trace_sel = tug3_t'(value);
+    capture = 0;
+    if ($value$plusargs("capture=%s", path)) capture = $fopen(path, "w");
+  end
+
+  always_ff @(posedge clk) begin
+    if (!play) played <= 0;
+    else if (played < length + TAIL) played <= played + 1;
+  end
+
+  assign done = play && (played == length + TAIL);
+  assign beat = (play && played < length) ? cpd_tx_beat_t'(stream[played]) : '0;
+
+  cpd_lo_tu3 u_tu3 (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .beat_i   (beat),
+      .vc3_o    (vc3),
+      .sts_o    (sts),
+      .ptr_inc_o(ptr_inc),
+      .ptr_dec_o(ptr_dec),
+      .ptr_ndf_o(ptr_ndf)
+  );
+
+  always_ff @(posedge clk) begin
+    exp_byte <= exp_re ? expected[exp_addr] : 8'hXX;
+  end
+
+  cpd_lo_vc3_mon u_mon (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg_i         (cfg),
+      .vc3_i         (vc3),
+      .tu3_sts_i     (sts),
+      .exp_re_o      (exp_re),
+      .exp_addr_o    (exp_addr),
+      .exp_i         (exp_byte),
+      .vc3_o         (vc3_out),
+      .cnt_valid_o   (cnt_valid),
+      .cnt_tug3_o    (cnt_tug3),
+      .cnt_b3_o      (cnt_b3),
+      .cnt_b3_err_o  (cnt_b3_err),
+      .cnt_rei_o     (cnt_rei),
+      .cnt_rei_val_o (cnt_rei_val),
+      .tim_o         (tim),
+      .uneq_o        (uneq),
+      .plm_o         (plm),
+      .rdi_o         (rdi),
+      .squelch_o     (squelch),
+      .sts_addr_i    (sts_addr),
+      .c2_o          (c2),
+      .c2_valid_o    (c2_valid),
+      .trace_sel_i   (trace_sel),
+      .trace_idx_i   (trace_idx),
+      .trace_byte_o  (trace_byte),
+      .trace_valid_o (trace_valid),
+      .trace_change_o(trace_change)
+  );
+
+  // both read ports swept, one entry per cycle
+  always_ff @(posedge clk) begin
+    if (!play) begin
+      sts_addr  <= '0;
+      trace_idx <= '0;
+    end else begin
+      sts_addr  <= (int'(sts_addr) == int'(TUG3S) - 1) ? '0 : sts_addr + 1'b1;
+      trace_idx <= trace_idx + 1'b1;
+    end
+    sts_addr_q  <= sts_addr;
+    trace_idx_q <= trace_idx;
+  end
+
+  // capture of everything the test compares
+  always_ff @(posedge clk) begin
+    if (capture != 0 && play && rst_n && $time > 0) begin
+      if (vc3.valid) begin
+        $fwrite(capture, "V %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", played, vc3.tug3, vc3.row, vc3.col, vc3.data,
+                vc3.inc, vc3.dec, vc3.ndf, vc3.ptr);
+      end
+      if (vc3_out.valid) begin
+        $fwrite(capture, "M %0d %0d %0d %0d %0d\n", played, vc3_out.tug3, vc3_out.row, vc3_out.col,
+                vc3_out.data);
+      end
+      for (int t = 0; t < int'(TUG3S); t++) begin
+        if (ptr_inc[t]) $fwrite(capture, "E %0d %0d inc\n", played, t);
+        if (ptr_dec[t]) $fwrite(capture, "E %0d %0d dec\n", played, t);
+        if (ptr_ndf[t]) $fwrite(capture, "E %0d %0d ndf\n", played, t);
+        if (sts[t] != sts_last[t]) $fwrite(capture, "S %0d %0d %0d %0d\n", played, t, sts[t].ais, sts[t].lop);
+        if ({tim[t], uneq[t], plm[t], rdi[t]} != {tim_last[t], uneq_last[t], plm_last[t], rdi_last[t]}) begin
+          $fwrite(capture, "D %0d %0d %0d %0d %0d %0d\n", played, t, tim[t], uneq[t], plm[t], rdi[t]);
+        end
+      end
+      if (cnt_valid) begin
+        $fwrite(capture, "C %0d %0d %0d %0d %0d %0d\n", played, cnt_tug3, cnt_b3, cnt_b3_err, cnt_rei,
+                cnt_rei_val);
+      end
+      if (trace_change) $fwrite(capture, "T %0d\n", played);
+      if (played + 32 >= length + TAIL && played + 16 < length + TAIL) begin
+        $fwrite(capture, "X %0d %0d %0d\n", trace_idx_q, trace_byte, trace_valid);
+      end
+      if (played + int'(TUG3S) + 8 >= length + TAIL && played + 8 < length + TAIL) begin
+        $fwrite(capture, "L %0d %0d %0d\n", sts_addr_q, c2, c2_valid);
+      end
+    end
+    sts_last  <= sts;
+    tim_last  <= tim;
+    uneq_last <= uneq;
+    plm_last  <= plm;
+    rdi_last  <= rdi;
+  end
+
+  final begin
+    if (capture != 0) $fclose(capture);
+  end
+
+endmodule

@@ -15,52 +15,52 @@ module cpd_lo_tu3_tb
   localparam int unsigned EXP_W = TUG3_W + 4;
   localparam int unsigned TAIL = 64;
 
-  logic        [BEAT_W-1:0] stream      [DEPTH];
-  byte_t                    expected    [1 << EXP_W];
-  int unsigned              length;
-  int                       capture;
-  cpd_cfg_lo_t              cfg;
-  tug3_t                    trace_sel;
+  logic          [BEAT_W-1:0] stream         [     DEPTH];
+  byte_t                      expected       [1 << EXP_W];
+  int unsigned                length;
+  int                         capture;
+  cpd_cfg_lo_t                cfg;
+  tug3_t                      trace_sel;
 
-  cpd_tx_beat_t             beat;
-  cpd_vc3_beat_t            vc3;
-  cpd_vc3_beat_t            vc3_out;
-  cpd_tu3_sts_t [TUG3S-1:0] sts;
-  cpd_tu3_sts_t [TUG3S-1:0] sts_last;
-  logic         [TUG3S-1:0] ptr_inc;
-  logic         [TUG3S-1:0] ptr_dec;
-  logic         [TUG3S-1:0] ptr_ndf;
-  logic                     exp_re;
-  logic         [EXP_W-1:0] exp_addr;
-  byte_t                    exp_byte;
-  logic                     cnt_valid;
-  tug3_t                    cnt_tug3;
-  logic                     cnt_b3;
-  logic         [      3:0] cnt_b3_err;
-  logic                     cnt_rei;
-  logic         [      3:0] cnt_rei_val;
-  logic         [TUG3S-1:0] tim;
-  logic         [TUG3S-1:0] uneq;
-  logic         [TUG3S-1:0] plm;
-  logic         [TUG3S-1:0] rdi;
-  logic         [TUG3S-1:0] squelch;
-  logic         [TUG3S-1:0] tim_last;
-  logic         [TUG3S-1:0] uneq_last;
-  logic         [TUG3S-1:0] plm_last;
-  logic         [TUG3S-1:0] rdi_last;
-  tug3_t                    sts_addr;
-  tug3_t                    sts_addr_q;
-  byte_t                    c2;
-  logic                     c2_valid;
-  logic         [      3:0] trace_idx;
-  logic         [      3:0] trace_idx_q;
-  byte_t                    trace_byte;
-  logic                     trace_valid;
-  logic                     trace_change;
+  cpd_tx_beat_t               beat;
+  cpd_vc3_beat_t              vc3;
+  cpd_vc3_beat_t              vc3_out;
+  cpd_tu3_sts_t  [ TUG3S-1:0] sts;
+  cpd_tu3_sts_t  [ TUG3S-1:0] sts_last;
+  logic          [ TUG3S-1:0] ptr_inc;
+  logic          [ TUG3S-1:0] ptr_dec;
+  logic          [ TUG3S-1:0] ptr_ndf;
+  logic                       exp_re;
+  logic          [ EXP_W-1:0] exp_addr;
+  byte_t                      exp_byte;
+  logic                       cnt_valid;
+  tug3_t                      cnt_tug3;
+  logic                       cnt_b3;
+  logic          [       3:0] cnt_b3_err;
+  logic                       cnt_rei;
+  logic          [       3:0] cnt_rei_val;
+  logic          [ TUG3S-1:0] tim;
+  logic          [ TUG3S-1:0] uneq;
+  logic          [ TUG3S-1:0] plm;
+  logic          [ TUG3S-1:0] rdi;
+  logic          [ TUG3S-1:0] squelch;
+  logic          [ TUG3S-1:0] tim_last;
+  logic          [ TUG3S-1:0] uneq_last;
+  logic          [ TUG3S-1:0] plm_last;
+  logic          [ TUG3S-1:0] rdi_last;
+  tug3_t                      sts_addr;
+  tug3_t                      sts_addr_q;
+  byte_t                      c2;
+  logic                       c2_valid;
+  logic          [       3:0] trace_idx;
+  logic          [       3:0] trace_idx_q;
+  byte_t                      trace_byte;
+  logic                       trace_valid;
+  logic                       trace_change;
 
   // reset held from time zero, since input ports start with random values
-  logic                     rst_n;
-  logic                     started = 1'b0;
+  logic                       rst_n;
+  logic                       started = 1'b0;
 
   assign rst_n = rst_in_n && started;
 
@@ -178,8 +178,8 @@ module cpd_lo_tu3_tb
   always_ff @(posedge clk) begin
     if (capture != 0 && play && rst_n && $time > 0) begin
       if (vc3.valid) begin
-        $fwrite(capture, "V %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", played, vc3.tug3, vc3.row, vc3.col, vc3.data,
-                vc3.inc, vc3.dec, vc3.ndf, vc3.ptr);
+        $fwrite(capture, "V %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", played, vc3.tug3, vc3.row,
+                vc3.col, vc3.data, vc3.inc, vc3.dec, vc3.ndf, vc3.ptr);
       end
       if (vc3_out.valid) begin
         $fwrite(capture, "M %0d %0d %0d %0d %0d\n", played, vc3_out.tug3, vc3_out.row, vc3_out.col,
@@ -189,14 +189,16 @@ module cpd_lo_tu3_tb
         if (ptr_inc[t]) $fwrite(capture, "E %0d %0d inc\n", played, t);
         if (ptr_dec[t]) $fwrite(capture, "E %0d %0d dec\n", played, t);
         if (ptr_ndf[t]) $fwrite(capture, "E %0d %0d ndf\n", played, t);
-        if (sts[t] != sts_last[t]) $fwrite(capture, "S %0d %0d %0d %0d\n", played, t, sts[t].ais, sts[t].lop);
+        if (sts[t] != sts_last[t])
+          $fwrite(capture, "S %0d %0d %0d %0d\n", played, t, sts[t].ais, sts[t].lop);
         if ({tim[t], uneq[t], plm[t], rdi[t]} != {tim_last[t], uneq_last[t], plm_last[t], rdi_last[t]}) begin
-          $fwrite(capture, "D %0d %0d %0d %0d %0d %0d\n", played, t, tim[t], uneq[t], plm[t], rdi[t]);
+          $fwrite(capture, "D %0d %0d %0d %0d %0d %0d\n", played, t, tim[t], uneq[t], plm[t],
+                  rdi[t]);
         end
       end
       if (cnt_valid) begin
-        $fwrite(capture, "C %0d %0d %0d %0d %0d %0d\n", played, cnt_tug3, cnt_b3, cnt_b3_err, cnt_rei,
-                cnt_rei_val);
+        $fwrite(capture, "C %0d %0d %0d %0d %0d %0d\n", played, cnt_tug3, cnt_b3, cnt_b3_err,
+                cnt_rei, cnt_rei_val);
       end
       if (trace_change) $fwrite(capture, "T %0d\n", played);
       if (played + 32 >= length + TAIL && played + 16 < length + TAIL) begin

@@ -6,6 +6,7 @@ import sys
 from pathlib import Path
 
 import cocotb
+import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, RisingEdge, Timer
 
@@ -28,7 +29,6 @@ NDF_NORMAL = 0b0110
 SS = 0b10
 C2_C3 = 0x04
 FILTER = 5
-TIM_RUN = 3
 
 NORM, AIS, LOP = "NORM", "AIS", "LOP"
 
@@ -85,7 +85,7 @@ class Vc3Source:
     def frame(self, m):
         if m not in self.frames:
             script = self.poh(m)
-            data = [self.rng.getrandbits(8) for _ in range(OFFSETS)]
+            data = list(self.rng.randbytes(OFFSETS))
             for row in range(ROWS):
                 data[row * VC3_COLS] = 0
             data[0] = script.get("trace", TRACE)[m % 16]
@@ -245,35 +245,44 @@ class Line:
 
     def frame(self, f, plan):
         n = self.n
-        lay = self.layout
+        sh = self.layout.shift
+        beats = self.beats
+        record = self.record
+        plans = [plan(f, slot) for slot in range(n)]
         for row in range(ROWS):
+            row_bits = row << sh["row"]
             for col in range(270 * n):
                 slot = col % n
-                p = plan(f, slot)
-                fs = int(row == 0 and col == 0)
+                p = plans[slot]
+                base = row_bits | (col << sh["col"]) | (slot << sh["slot"])
+                if row == 0 and col == 0:
+                    base |= 1 << sh["fs"]
+                au_ais = p.get("au_ais", 0)
+                squelch = p.get("squelch", 0)
+                renew = p.get("renew", 0)
                 if col < 9 * n:
-                    hptr = int(row == 3)
-                    flag = p.get("au_ais", 0) | p.get("squelch", 0)
-                    self.beats.append(lay.pack(fs=fs, row=row, col=col, slot=slot, soh=1 - hptr, hptr=hptr,
-                                               au_ais=p.get("au_ais", 0) * hptr, squelch=p.get("squelch", 0) * hptr,
-                                               renew=p.get("renew", 0) * hptr, data=0x6A))
-                    self.record.append(("ais", slot) if hptr and flag else (None if not hptr else ("hptr", slot)))
+                    if row == 3:
+                        beats.append(base | (1 << sh["hptr"]) | (0x6A << sh["data"]) | (au_ais << sh["au_ais"])
+                                     | (squelch << sh["squelch"]) | (renew << sh["renew"]))
+                        record.append(("ais", slot) if au_ais or squelch else ("hptr", slot))
+                    else:
+                        beats.append(base | (1 << sh["soh"]) | (0x6A << sh["data"]))
+                        record.append(None)
                     continue
-                if p.get("au_ais"):
-                    self.beats.append(lay.pack(row=row, col=col, slot=slot, data=0xFF, au_ais=1,
-                                               renew=p.get("renew", 0)))
-                    self.record.append(("ais", slot))
+                if au_ais:
+                    beats.append(base | (0xFF << sh["data"]) | (1 << sh["au_ais"]) | (renew << sh["renew"]))
+                    record.append(("ais", slot))
                     continue
                 if p.get("cut") == (row, col):
                     self.slots[slot].cut()
                 vrow, vcol, (data, k, info) = self.slots[slot].next()
-                self.beats.append(lay.pack(row=row, col=col, slot=slot, pl=1, j1=int(vrow == 0 and vcol == 0),
-                                           data=data, squelch=p.get("squelch", 0), renew=p.get("renew", 0),
-                                           vc4_col=vcol, vc4_row=vrow))
-                if p.get("squelch"):
-                    self.record.append(("ais", slot))
+                beats.append(base | (1 << sh["pl"]) | (int(vrow == 0 and vcol == 0) << sh["j1"]) | (data << sh["data"])
+                             | (squelch << sh["squelch"]) | (renew << sh["renew"]) | (vcol << sh["vc4_col"])
+                             | (vrow << sh["vc4_row"]))
+                if squelch:
+                    record.append(("ais", slot))
                 else:
-                    self.record.append((slot, p.get("renew", 0), vrow, vcol, data, k, info))
+                    record.append((slot, renew, vrow, vcol, data, k, info))
 
     def write(self, path):
         digits = (self.layout.width + 3) // 4
@@ -300,7 +309,7 @@ class RefTu3:
         self.h1 = 0
         self.h1_seen = False
         self.pend = None
-        self.live = self.hold = self.fast = False
+        self.live = self.hold = self.fast = self.lost = False
         self.marks = set()
         self.renew_seen = False
         self.next_seq = None
@@ -310,7 +319,7 @@ class RefTu3:
         self.new_count = self.ais_count = self.inv_count = 0
         self.h1_seen = False
         self.pend = None
-        self.live = self.hold = self.fast = False
+        self.live = self.hold = self.fast = self.lost = False
         self.marks = set()
 
     def _word(self, h2):
@@ -345,7 +354,7 @@ class RefTu3:
                 self.new_off, self.new_count = value, 1
         else:
             self.new_count = 0
-        fast_new = self.fast and ev == "new"
+        fast_new = self.lost and ev == "new"
         take_new = ev == "new" and (self.new_count == 3 or fast_new)
 
         old = self.state
@@ -386,6 +395,10 @@ class RefTu3:
             self.ais_count = self.new_count = self.inv_count = 0
         if to_norm and ev == "ndf":
             self.inv_count = 1
+        if self.fast and (enable or normal) and value <= PTR_MAX:
+            self.state, self.off, realign = NORM, value, True
+            self.ais_count = self.new_count = self.inv_count = 0
+            event = "ndf" if enable else None
 
         if self.state != NORM:
             self.pend, self.live, self.hold = None, False, False
@@ -395,16 +408,19 @@ class RefTu3:
             self.pend = event
         else:
             self.pend = None
-        self.fast = False
+        self.fast = self.lost = False
         return event
 
     def byte(self, kind, offset, seq, data, renew):
         """Returns (beat or None, pointer event or None); a beat is (offset used, pointer, marks)."""
         gap = self.next_seq is not None and seq != self.next_seq
         self.next_seq = (seq + 1) % (ROWS * TUG3_COLS)
-        if (gap and self.state == NORM) or (renew and not self.renew_seen):
-            self.fast = True
-            self.hold = self.state == NORM
+        was_holding = self.hold
+        if gap and self.state == NORM:
+            self.lost = self.hold = True
+        if renew and not self.renew_seen:
+            self.fast = self.hold = True
+        if self.hold and not was_holding:
             self.live = False
             self.pend = None
             self.h1_seen = False
@@ -451,7 +467,8 @@ class RefTu3:
         return None, event
 
     def status(self, slot_ais):
-        return (int(slot_ais or self.state == AIS or self.hold), int(not slot_ais and self.state == LOP))
+        return (int(slot_ais or self.state == AIS or self.hold),
+                int(not slot_ais and not self.hold and self.state == LOP))
 
 
 class Filter:
@@ -479,18 +496,18 @@ class RefMon:
         self.c2 = Filter(0)
         self.rdi = Filter(0)
         self.idx = 0
-        self.sync = self.mis = False
-        self.crc_rx = 0
-        self.message = []
+        self.mis = False
+        self.bad = self.good = 0
         self.tim = False
-        self.tim_run = 0
+        self.tim_en = True
 
     def beat(self, row, col, data, ndf, expected, tim_en):
         """Returns (continuous, count or None, whether a J1 byte)."""
+        self.tim_en = tim_en
         cont = self.next is not None and not ndf and (row, col) == self.next
         self.next = (row, col + 1) if col < VC3_COLS - 1 else ((row + 1) % ROWS, 0)
         if not cont:
-            self.bip_run = self.bip_ok = self.sync = False
+            self.bip_run = self.bip_ok = False
         count = None
         j1 = row == 0 and col == 0
         if j1:
@@ -506,42 +523,26 @@ class RefMon:
             self.rdi.step((data >> 3) & 1)
             rei = data >> 4
             count = (0, 0, 1, rei if rei <= 8 else 0)
-        done = mis = False
         if j1:
-            early = bool(data & 0x80) and self.idx != 15
-            idx = 0 if data & 0x80 else (self.idx + 1) % 16
-            self.idx = idx
-            if early and self.sync:
-                done = mis = True
-            if idx == 0:
-                self.sync = True
-                self.mis = data != expected[0]
-                self.message = [0x80]
-                self.crc_rx = data & 0x7F
-            else:
-                self.mis = self.mis or data != expected[idx]
-                self.message.append(data)
-            if idx == 15 and self.sync and len(self.message) == 16 and crc7(self.message) == self.crc_rx:
-                done, mis = True, self.mis
-        if not tim_en:
-            self.tim, self.tim_run = False, 0
-        elif done:
-            if mis != self.tim:
-                if self.tim_run == TIM_RUN - 1:
-                    self.tim, self.tim_run = mis, 0
-                else:
-                    self.tim_run += 1
-            else:
-                self.tim_run = 0
+            self.idx = 0 if data & 0x80 else (self.idx + 1) % 16
+            period_mis = self.mis or data != expected[self.idx]
+            self.mis = period_mis and self.idx != 15
+            if self.idx == 15:
+                self.bad = self.bad + 1 if period_mis else 0
+                self.good = 0 if period_mis else self.good + 1
+                if self.bad >= 3:
+                    self.tim = True
+                if self.good >= 3:
+                    self.tim = False
         return cont, count, j1
 
     def squelch(self, cfg):
-        return (self.tim and cfg["ais_on_tim"]) or (self.c2.valid and self.c2.value == 0 and cfg["ais_on_uneq"])
+        return (self.tim and cfg["tim_en"] and cfg["ais_on_tim"]) or (self.c2.valid and self.c2.value == 0 and cfg["ais_on_uneq"])
 
     def defects(self, shown):
         uneq = self.c2.valid and self.c2.value == 0
         plm = self.c2.valid and self.c2.value not in (0x00, 0x01, C2_C3)
-        return tuple(int(shown and x) for x in (self.tim, uneq, plm, self.rdi.value))
+        return tuple(int(shown and x) for x in (self.tim and self.tim_en, uneq, plm, self.rdi.value))
 
 
 class RefTrace:
@@ -604,11 +605,13 @@ def reference(line, n, expected, cfg, trace_sel):
     sts = [(0, 1)] * (3 * n)
     defects = [(0, 0, 0, 0)] * (3 * n)
 
-    def update(index, t):
+    def update(index, t, poh=False):
         now = tus[t].status(slot_ais[t // 3])
         if now != sts[t]:
             sts[t] = now
             out["S"].append((index, t) + now)
+        elif not poh:
+            return
         shown = not now[0] and not now[1]
         d = mons[t].defects(shown)
         if d != defects[t]:
@@ -660,7 +663,9 @@ def reference(line, n, expected, cfg, trace_sel):
                     trace.byte(data)
             if not mons[t].squelch(cfg):
                 out["M"].append((t, row, col, data))
-        update(index, t)
+            update(index, t, col == 0)
+        else:
+            update(index, t)
     out["c2"] = [(m.c2.value if m.c2.valid else None) for m in mons]
     out["trace"] = trace
     return out
@@ -687,7 +692,7 @@ def scenario_n1(rng):
             s["c2"] = 0x01
         elif m in (64, 65, 66, 67):
             s["c2"] = 0x00
-        # a discarded message between the first and second foreign ones breaks the acceptance run only
+        # a message with a bad CRC-7 breaks the acceptance run but still mismatches for TIM
         if 48 <= m < 64 or 80 <= m < 128:
             s["trace"] = TRACE_OTHER
         elif 64 <= m < 80:
@@ -746,18 +751,18 @@ def scenario_n16(rng, n):
             t = s * 3 + k
             script = {}
             if t % 5 == 1:
-                script[4] = ("inc",)
+                script[3] = ("inc",)
             if t % 5 == 2:
-                script[5] = ("dec",)
+                script[4] = ("dec",)
             if t % 7 == 3:
-                script[6] = ("ndf", (t * 97) % OFFSETS)
+                script[5] = ("ndf", (t * 97) % OFFSETS)
             placers.append(Tu3Placer(Vc3Source(random.Random(rng.getrandbits(32))), (t * 53) % OFFSETS, script))
         slots.append(SlotSource(placers))
 
     def plan(f, slot):
-        return {"au_ais": 1} if slot == 3 and 7 <= f < 9 else {}
+        return {"au_ais": 1} if slot == 3 and f == 4 else {}
 
-    return slots, plan, 12, exempt, {}
+    return slots, plan, 9, exempt, {}
 
 
 def build(n, seed):
@@ -924,5 +929,7 @@ def test_lo_tu3_small():
         assert sorted(waits) == [0, 1, 2], f"no wait on every TU-3 at frame {start}"
 
 
+# the large harness build alone takes about 30 CPU seconds, so CI leaves this run to make test-release
+@pytest.mark.release
 def test_lo_tu3_large():
     run(16, 5, "lo_tu3_n16")

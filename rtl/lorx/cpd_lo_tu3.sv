@@ -68,6 +68,7 @@ module cpd_lo_tu3
     logic             mark_ndf;
     logic             mark_inc;
     logic             fast;
+    logic             lost;
     logic             hold;
     logic             renew_seen;
     logic             seen;
@@ -96,6 +97,7 @@ module cpd_lo_tu3
     r.mark_ndf = 1'b0;
     r.mark_inc = 1'b0;
     r.fast     = 1'b0;
+    r.lost     = 1'b0;
     r.hold     = 1'b0;
     return r;
   endfunction
@@ -248,6 +250,7 @@ module cpd_lo_tu3
   logic             d_major;
   ev_e              ev;
   logic             fast_new;
+  logic             fast_take;
   logic             take_new;
   logic             inv_hit;
   logic             run_end;
@@ -283,6 +286,7 @@ module cpd_lo_tu3
     gap          = 1'b0;
     ev           = EV_INV;
     fast_new     = 1'b0;
+    fast_take    = 1'b0;
     take_new     = 1'b0;
     inv_hit      = 1'b0;
     run_end      = 1'b0;
@@ -304,9 +308,15 @@ module cpd_lo_tu3
     gap          = cur.seen && (info_q.seq != cur.next_seq);
     nxt.seen     = 1'b1;
     nxt.next_seq = (info_q.seq == SEQ_W'(SEQ_LAST)) ? '0 : info_q.seq + 1'b1;
-    if ((gap && cur.state == TU_NORM) || (info_q.renew && !cur.renew_seen)) begin
-      nxt.fast     = 1'b1;
-      nxt.hold     = (cur.state == TU_NORM);
+    if (gap && cur.state == TU_NORM) begin
+      nxt.lost = 1'b1;
+      nxt.hold = 1'b1;
+    end
+    if (info_q.renew && !cur.renew_seen) begin
+      nxt.fast = 1'b1;
+      nxt.hold = 1'b1;
+    end
+    if (nxt.hold && !cur.hold) begin
       nxt.live     = 1'b0;
       nxt.pend     = PEND_NONE;
       nxt.h1_seen  = 1'b0;
@@ -346,8 +356,7 @@ module cpd_lo_tu3
             nxt.new_cnt = '0;
           end
 
-          // the first normal pointer after a gap or a source change is taken at once
-          fast_new = nxt.fast && (ev == EV_NEW);
+          // the first normal pointer after a gap or a source change is taken at once          fast_new = nxt.lost && (ev == EV_NEW);
           take_new = (ev == EV_NEW) && ((nxt.new_cnt == RUN_ACCEPT) || fast_new);
 
           unique case (cur.state)
@@ -416,6 +425,20 @@ module cpd_lo_tu3
           end
           if (to_norm && (ev == EV_NDF)) nxt.inv_cnt = 3'd1;
 
+          // after a source change the first usable word is taken from any state, as an NDF
+          fast_take = nxt.fast && (ndf_on || ndf_off) && in_range;
+          if (fast_take) begin
+            nxt.state   = TU_NORM;
+            nxt.off     = value;
+            nxt.ais_cnt = '0;
+            nxt.new_cnt = '0;
+            nxt.inv_cnt = '0;
+            take_inc    = 1'b0;
+            take_dec    = 1'b0;
+            take_ndf    = ndf_on;
+            realign     = 1'b1;
+          end
+
           // what the next H3 and offset 0 do, a wait ends only with a new alignment
           if (nxt.state != TU_NORM) begin
             nxt.pend = PEND_NONE;
@@ -433,6 +456,7 @@ module cpd_lo_tu3
             nxt.pend = PEND_NONE;
           end
           nxt.fast = 1'b0;
+          nxt.lost = 1'b0;
         end
       end
 
@@ -522,7 +546,7 @@ module cpd_lo_tu3
       for (int s = 0; s < int'(N); s++) begin
         for (int k = 0; k < int'(TUG3_PER_VC4); k++) begin
           sts_o[s*3+k].ais <= slot_ais[s] || (entry_q[s*3+k].state == TU_AIS) || entry_q[s*3+k].hold;
-          sts_o[s*3+k].lop <= !slot_ais[s] && (entry_q[s*3+k].state == TU_LOP);
+          sts_o[s*3+k].lop <= !slot_ais[s] && !entry_q[s*3+k].hold && (entry_q[s*3+k].state == TU_LOP);
         end
       end
     end

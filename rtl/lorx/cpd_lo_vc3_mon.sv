@@ -51,7 +51,7 @@ module cpd_lo_vc3_mon
 );
 
   localparam logic [2:0] FILTER = 3'd5;
-  localparam logic [1:0] TIM_RUN = 2'd3;
+  localparam logic [1:0] TIM_FRAMES = 2'd2;
   localparam logic [7:0] C2_EQUIPPED = 8'h01;
   localparam logic [3:0] REI_MAX = 4'd8;
 
@@ -71,11 +71,9 @@ module cpd_lo_vc3_mon
     logic [2:0]           rdi_count;
     logic                 rdi;
     logic [3:0]           j1_idx;
-    logic                 j1_sync;
     logic                 j1_mis;
-    logic [6:0]           j1_crc;
-    logic [6:0]           j1_crc_rx;
-    logic [1:0]           tim_run;
+    logic [1:0]           tim_bad;
+    logic [1:0]           tim_good;
     logic                 tim;
   } entry_t;
 
@@ -89,13 +87,12 @@ module cpd_lo_vc3_mon
     return (c2 != C2_UNEQ) && (c2 != C2_EQUIPPED) && (c2 != C2_ASYNC_C3);
   endfunction
 
-  entry_t              entry_q  [TUG3S];
+  entry_t              entry_q[TUG3S];
 
   // input register, J1 trace index and expected byte lookup
   cpd_vc3_beat_t       in_q;
   logic                in_j1;
   logic          [3:0] in_idx;
-  logic                in_early;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -106,9 +103,8 @@ module cpd_lo_vc3_mon
   end
 
   always_comb begin
-    in_j1    = in_q.valid && (in_q.row == '0) && (in_q.col == '0);
-    in_idx   = in_q.data[7] ? 4'd0 : entry_q[in_q.tug3].j1_idx + 1'b1;
-    in_early = in_q.data[7] && (entry_q[in_q.tug3].j1_idx != 4'd15);
+    in_j1  = in_q.valid && (in_q.row == '0) && (in_q.col == '0);
+    in_idx = in_q.data[7] ? 4'd0 : entry_q[in_q.tug3].j1_idx + 1'b1;
   end
 
   assign exp_re_o   = in_j1;
@@ -117,19 +113,16 @@ module cpd_lo_vc3_mon
   cpd_vc3_beat_t       mon_q;
   logic                mon_j1;
   logic          [3:0] mon_idx;
-  logic                mon_early;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mon_q     <= '0;
-      mon_j1    <= 1'b0;
-      mon_idx   <= '0;
-      mon_early <= 1'b0;
+      mon_q   <= '0;
+      mon_j1  <= 1'b0;
+      mon_idx <= '0;
     end else begin
-      mon_q     <= in_q;
-      mon_j1    <= in_j1;
-      mon_idx   <= in_idx;
-      mon_early <= in_early;
+      mon_q   <= in_q;
+      mon_j1  <= in_j1;
+      mon_idx <= in_idx;
     end
   end
 
@@ -144,9 +137,7 @@ module cpd_lo_vc3_mon
   logic   [3:0] b3_err;
   logic         b3_checked;
   logic   [3:0] rei;
-  logic   [6:0] crc_end;
-  logic         msg_done;
-  logic         msg_mis;
+  logic         period_mis;
   logic         squelch_now;
 
   assign cur = entry_q[mon_q.tug3];
@@ -161,9 +152,7 @@ module cpd_lo_vc3_mon
     b3_err = 4'($countones(mon_q.data ^ cur.bip_prev));
     b3_checked = 1'b0;
     rei = (mon_q.data[7:4] <= REI_MAX) ? mon_q.data[7:4] : '0;
-    crc_end = crc7_update(cur.j1_crc, mon_q.data);
-    msg_done = 1'b0;
-    msg_mis = 1'b0;
+    period_mis = cur.j1_mis || (mon_q.data != exp_i);
 
     nxt.seen = 1'b1;
     if (mon_q.col == VC3_COL_W'(VC3_COLS - 1)) begin
@@ -176,7 +165,6 @@ module cpd_lo_vc3_mon
     if (!cont) begin
       nxt.bip_run = 1'b0;
       nxt.bip_ok  = 1'b0;
-      nxt.j1_sync = 1'b0;
     end
 
     // B3 over every byte from one J1 to the next
@@ -205,45 +193,22 @@ module cpd_lo_vc3_mon
       if (nxt.rdi_count == FILTER) nxt.rdi = mon_q.data[3];
     end
 
-    // J1 trace, compared byte by byte, judged only when its CRC-7 passes
+    // J1 trace, compared byte by byte, a period ends on byte 15
     if (mon_j1) begin
       nxt.j1_idx = mon_idx;
-      if (mon_early && nxt.j1_sync) begin
-        msg_done = 1'b1;
-        msg_mis  = 1'b1;
-      end
-      if (mon_idx == 4'd0) begin
-        nxt.j1_sync   = 1'b1;
-        nxt.j1_mis    = (mon_q.data != exp_i);
-        nxt.j1_crc    = crc7_update('0, 8'h80);
-        nxt.j1_crc_rx = mon_q.data[6:0];
-      end else begin
-        nxt.j1_mis = nxt.j1_mis | (mon_q.data != exp_i);
-        nxt.j1_crc = crc_end;
-      end
-      if ((mon_idx == 4'd15) && nxt.j1_sync && (crc_end == cur.j1_crc_rx)) begin
-        msg_done = 1'b1;
-        msg_mis  = nxt.j1_mis;
+      nxt.j1_mis = (mon_idx == 4'd15) ? 1'b0 : period_mis;
+      if ((mon_idx == 4'd15) && period_mis) begin
+        nxt.tim_good = '0;
+        if (cur.tim_bad == TIM_FRAMES) nxt.tim = 1'b1;
+        else nxt.tim_bad = cur.tim_bad + 1'b1;
+      end else if (mon_idx == 4'd15) begin
+        nxt.tim_bad = '0;
+        if (cur.tim_good == TIM_FRAMES) nxt.tim = 1'b0;
+        else nxt.tim_good = cur.tim_good + 1'b1;
       end
     end
 
-    if (!cfg_i.tim_en) begin
-      nxt.tim     = 1'b0;
-      nxt.tim_run = '0;
-    end else if (msg_done) begin
-      if (msg_mis != cur.tim) begin
-        if (cur.tim_run == TIM_RUN - 1'b1) begin
-          nxt.tim     = msg_mis;
-          nxt.tim_run = '0;
-        end else begin
-          nxt.tim_run = cur.tim_run + 1'b1;
-        end
-      end else begin
-        nxt.tim_run = '0;
-      end
-    end
-
-    squelch_now = (nxt.tim && cfg_i.ais_on_tim) ||
+    squelch_now = (nxt.tim && cfg_i.tim_en && cfg_i.ais_on_tim) ||
         (nxt.c2_valid && (nxt.c2 == C2_UNEQ) && cfg_i.ais_on_uneq);
   end
 
@@ -254,9 +219,6 @@ module cpd_lo_vc3_mon
       for (int t = 0; t < int'(TUG3S); t++) begin
         if (mon_q.valid && (mon_q.tug3 == tug3_t'(t))) begin
           entry_q[t] <= nxt;
-        end else if (!cfg_i.tim_en) begin
-          entry_q[t].tim     <= 1'b0;
-          entry_q[t].tim_run <= '0;
         end
       end
     end
@@ -296,11 +258,11 @@ module cpd_lo_vc3_mon
       for (int t = 0; t < int'(TUG3S); t++) begin
         logic shown;
         shown = !tu3_sts_i[t].ais && !tu3_sts_i[t].lop;
-        tim_o[t] <= shown && entry_q[t].tim;
+        tim_o[t] <= shown && entry_q[t].tim && cfg_i.tim_en;
         uneq_o[t] <= shown && entry_q[t].c2_valid && (entry_q[t].c2 == C2_UNEQ);
         plm_o[t] <= shown && entry_q[t].c2_valid && label_mismatch(entry_q[t].c2);
         rdi_o[t] <= shown && entry_q[t].rdi;
-        squelch_o[t] <= (entry_q[t].tim && cfg_i.ais_on_tim) ||
+        squelch_o[t] <= (entry_q[t].tim && cfg_i.tim_en && cfg_i.ais_on_tim) ||
             (entry_q[t].c2_valid && (entry_q[t].c2 == C2_UNEQ) && cfg_i.ais_on_uneq);
       end
     end

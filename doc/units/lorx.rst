@@ -470,3 +470,219 @@ between registers and RAM ports, not a sign-off, and no layout has been run.
    * - ``cpd_lo_rx`` (whole lane, flattened)
      - 1170
 
+
+TU-3 interpreter and VC-3 monitor
+---------------------------------
+
+A TUG-3 that carries one TU-3 is handled by two modules of their own, which sit beside the TU-12 pipeline and
+see the same drop copy. ``cpd_lo_tu3`` holds the pointer interpreters of all 3 x ``N`` TUG-3s of the lane
+and issues the VC-3 bytes. ``cpd_lo_vc3_mon`` checks the VC-3 path overhead of each of them. At ``N = 1`` the
+VC-4 columns go to TUG-3s 0, 1, 2, 0 and so on, so one TUG-3 is touched every third cycle. Both modules
+therefore keep one entry per TUG-3 in flops and read, update and write it back in a single cycle, so no byte
+ever sees stale state. The TUG-3 index is t = 3 x slot + k. Neither module has a reset sweep, because every
+entry is reset with ``rst_n``.
+
+.. list-table:: ``cpd_lo_tu3`` ports
+   :header-rows: 1
+   :widths: 18 8 24 50
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``beat_i``
+     - in
+     - ``cpd_tx_beat_t``
+     - Drop copy from the VC-4 cross-connect
+   * - ``vc3_o``
+     - out
+     - ``cpd_vc3_beat_t``
+     - One beat per VC-3 byte, with its TUG-3, VC-3 row and column (column 0 is the POH) and marks
+   * - ``sts_o``
+     - out
+     - ``cpd_tu3_sts_t [3N]``
+     - TU-3 AIS and TU-3 LOP of each TUG-3
+   * - ``ptr_inc_o``, ``ptr_dec_o``, ``ptr_ndf_o``
+     - out
+     - ``logic [3N]``
+     - One-cycle pulses for each accepted increment, decrement and NDF
+
+.. list-table:: ``cpd_lo_vc3_mon`` ports
+   :header-rows: 1
+   :widths: 18 8 24 50
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``cfg_i``
+     - in
+     - ``cpd_cfg_lo_t``
+     - ``tim_en``, ``ais_on_tim`` and ``ais_on_uneq`` apply
+   * - ``vc3_i``, ``tu3_sts_i``
+     - in
+     - ``cpd_vc3_beat_t``, ``cpd_tu3_sts_t [3N]``
+     - Output and status of ``cpd_lo_tu3``
+   * - ``exp_re_o``, ``exp_addr_o``, ``exp_i``
+     - out, out, in
+     - ``logic``, t x 16 + byte, ``byte_t``
+     - Expected J1 trace lookup, answered one cycle after the address
+   * - ``vc3_o``
+     - out
+     - ``cpd_vc3_beat_t``
+     - The input beats, without those of a VC-3 under consequent TU-AIS
+   * - ``cnt_valid_o``, ``cnt_tug3_o``
+     - out
+     - ``logic``, ``tug3_t``
+     - A count beat, sent on each B3 and each G1 byte
+   * - ``cnt_b3_o``, ``cnt_b3_err_o``
+     - out
+     - ``logic``, ``logic [3:0]``
+     - The B3 byte was checked, and its number of errored bits (0 to 8)
+   * - ``cnt_rei_o``, ``cnt_rei_val_o``
+     - out
+     - ``logic``, ``logic [3:0]``
+     - A G1 byte, and its REI count (0 to 8)
+   * - ``tim_o``, ``uneq_o``, ``plm_o``, ``rdi_o``
+     - out
+     - ``logic [3N]``
+     - Path defects, 0 while ``tu3_sts_i`` shows AIS or LOP
+   * - ``squelch_o``
+     - out
+     - ``logic [3N]``
+     - Consequent TU-AIS in force
+   * - ``sts_addr_i``, ``c2_o``, ``c2_valid_o``
+     - in, out
+     - ``tug3_t``, ``byte_t``, ``logic``
+     - Accepted C2 of one TUG-3, one cycle after the address
+   * - ``trace_sel_i``, ``trace_idx_i``
+     - in
+     - ``tug3_t``, ``logic [3:0]``
+     - TUG-3 whose J1 trace is accepted, and the byte of it to read
+   * - ``trace_byte_o``, ``trace_valid_o``, ``trace_change_o``
+     - out
+     - ``byte_t``, ``logic``, ``logic``
+     - Accepted trace byte (one cycle after the index), its valid flag and a change pulse
+
+Locating a TU-3 byte
+~~~~~~~~~~~~~~~~~~~~
+
+A byte belongs to a TU-3 when ``pl`` is set and its labels give a VC-4 row below 9 and a column c from 3 to
+260. It lies in TUG-3 k = (c - 3) mod 3 at TUG-3 column j = (c - 3) div 3, which is computed as
+(c - 3) x 171 / 512. Column 0 carries H1 in row 0, H2 in row 1, H3 in row 2 and fixed stuff below. A byte in
+row r and column j of 1 to 85 has the offset 85 x ((r - 2) mod 9) + j - 1, so offset 0 follows H3 and offset
+764 is row 1, column 85. A VC-3 byte at offset o under pointer p has index i = (o - p) mod 765 and goes out
+as VC-3 row i div 85, column i mod 85.
+
+Every byte of a TUG-3 also has the sequence number 86 x r + j, and consecutive bytes of a TUG-3 must carry
+consecutive numbers (773 is followed by 0). A break means that the VC-4 was cut short upstream by an AU-4
+NDF.
+
+Pointer interpreter
+~~~~~~~~~~~~~~~~~~~
+
+The pointer word is classified and acted on with the AU-4 rules and the TU-3 tables of the interface
+specification. Each TUG-3 starts in LOP after reset. The interpreter takes its decision at H2, and that
+frame's bytes in row 1 still go out under the old pointer. A new alignment, an increment or a decrement
+takes effect at H3 and offset 0 of the same frame:
+
+* a decrement makes H3 carry the VC-3 byte ahead of offset 0, which goes out as offset 764 under the
+  decremented pointer, with the ``dec`` mark.
+* an increment leaves the byte at offset 0 unused, and the next beat carries the ``inc`` mark.
+* a new alignment (NDF, three equal new pointers, a way out of AIS or LOP, or the end of a wait) is applied
+  at offset 0, and the first beat from there on carries the ``ndf`` mark.
+
+``ptr`` of a beat is the pointer in force for that byte. A beat is issued for every byte that carries VC-3
+data while the TUG-3 is in NORM and not waiting. The event outputs pulse one cycle after H2 has been
+processed. ``ptr_ndf_o`` marks an accepted NDF, and three equal new pointers give no pulse.
+
+Waits, slot AIS and source changes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Any non-SOH beat with ``side.au_ais`` or ``side.squelch`` puts the three TUG-3s of its slot into AIS at once,
+clears their runs and any pending action, and keeps their pointers. ``sts_o`` shows AIS from that beat on.
+Leaving AIS then takes an NDF or three equal new pointers.
+
+The first byte of a TUG-3 with ``side.renew`` after one without it arms fast acquisition in any state. The
+next pointer word whose NDF is enabled or normal and whose value is 0 to 764 puts the TUG-3 into NORM at
+that value, as an NDF does (an enabled NDF also pulses ``ptr_ndf_o``), and any other word disarms it.
+
+A break in the sequence numbers while the TUG-3 is in NORM starts a wait, because an H1 or H2 may have been
+lost. The pointer is kept, and the next pointer word decides. A normal pointer equal to the kept one, an
+increment or a decrement ends the wait with a new alignment at the pointer that results. So does an NDF, and
+so does a new pointer, which is then taken at once. Any other word leaves the TUG-3 waiting for one of those
+or for three equal new pointers. No byte is issued during either wait, and ``sts_o`` shows AIS (and not LOP)
+until the wait ends.
+
+VC-3 monitor
+~~~~~~~~~~~~
+
+A beat continues its VC-3 when it follows the previous beat of the TUG-3 in row and column order (column 84
+is followed by column 0 of the next row, and row 8 by row 0) and has no ``ndf`` mark. A break restarts the B3
+check.
+
+.. list-table:: Checks of each VC-3
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Check
+     - Rule
+   * - B3
+     - The BIP-8 of every beat from one J1 up to the next is compared with the B3 byte of the following VC-3,
+       but only when that J1, the whole previous VC-3 and every byte up to B3 arrived without a break. A B3
+       byte always sends a count beat, with ``cnt_b3_o`` set when it was checked.
+   * - REI, RDI
+     - G1 bits 1 to 4 count when 0 to 8 and count as 0 otherwise. G1 bit 5 is accepted after five consecutive
+       equal frames.
+   * - C2, UNEQ, PLM
+     - C2 is accepted after five consecutive equal frames. UNEQ is an accepted 0x00, and PLM an accepted value
+       other than 0x00, 0x01 and 0x04. No label is valid before the first acceptance.
+   * - J1, TIM
+     - A J1 byte with bit 1 set is byte 0 of the 16-byte trace, and any other J1 byte follows the previous one
+       modulo 16. Each byte is compared with the expected byte at its place. A period ends on byte 15. TIM is
+       set after three consecutive periods with a mismatch and cleared after three clean ones, and it is
+       shown only while ``cfg_i.tim_en`` is set.
+   * - Accepted trace
+     - The J1 bytes of the TUG-3 named by ``trace_sel_i`` go to a ``cpd_trace16``. A trace is accepted from a
+       marker byte after three identical messages in a row with a correct CRC-7. A break, TU-3 AIS or TU-3
+       LOP of that TUG-3 restarts the count, and a new selection clears the trace.
+
+Accepted values are kept through TU-3 AIS and LOP, and ``tim_o``, ``uneq_o``, ``plm_o`` and ``rdi_o`` are
+hidden while ``tu3_sts_i`` shows either. A VC-3 whose TIM (with ``cfg_i.tim_en`` and ``cfg_i.ais_on_tim``) or
+UNEQ (with ``cfg_i.ais_on_uneq``) holds after a byte has been checked issues no beat for that byte on
+``vc3_o``.
+
+Verification of the TU-3 path
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/unit/test_lo_tu3.py`` drives both modules through the harness ``dv/unit/cpd_lo_tu3_tb.sv``, which plays
+a line stream from a file and records every output. The test builds VC-3 frames with scripted J1, B3, C2 and
+G1, places them in TU-3s by scripted pointer actions, interleaves three TUG-3s into each VC-4 and labels
+every byte. A reference receiver written from the rules above runs over the same stream. The test requires
+the VC-3 beats of both modules, the count beats and the accepted C2 and trace to equal the reference's, and
+the pointer events and every change of ``sts_o`` and of the defect outputs to come in the reference's order
+within 12 (events and status) or 24 (defects) cycles of the byte that causes them. Where the upstream pointer
+is known to the receiver, every issued byte is also checked against the builder's record, so each VC-3 byte
+leaves once, in order and at its place.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Run
+     - Contents
+   * - ``test_lo_tu3_small``
+     - 207 frames at ``N = 1``. TUG-3 0 carries increments and decrements, pointers 764 and 0 with wrap in
+       both directions, an NDF with one bit error, an increment with four of five I bits, a word with three I
+       and three D bits inverted, a new pointer without NDF, five AIS frames and an NDF, ten invalid words to
+       LOP, eight NDFs to LOP, an increment in the frame after an NDF, and an NDF out of range. TUG-3 1 carries
+       B3 errors of 1, 8 and 2 bits, REI values 0 to 15, RDI for 12 and for 3 frames, UNEQ, PLM, a short C2
+       change, and a foreign trace with a corrupted message inside it, with TIM, UNEQ and consequent TU-AIS
+       enabled. TUG-3 2 moves by single and consecutive justifications around pointers 0, 764, 84 and 85.
+       The slot is then squelched, in AU-AIS, cut short by an AU-4 NDF and renewed.
+   * - ``test_lo_tu3_large``
+     - 9 frames at ``N = 16`` with a different pointer on each of the 48 TUG-3s, increments, decrements and
+       NDFs on some of them, and AU-AIS on slot 3. It is marked ``release``.
+
+Both runs pass. The small run takes about 24 CPU seconds with its harness built, and about 12 more to build
+it. No timing estimate has been made for these two modules.

@@ -11,7 +11,6 @@ module cpd_lo_tu3_tb
 );
 
   localparam int unsigned BEAT_W = $bits(cpd_tx_beat_t);
-  localparam int unsigned EXP_DEPTH = TUG3S * 16;
   localparam int unsigned EXP_W = TUG3_W + 4;
   localparam int unsigned TAIL = 64;
 

@@ -255,9 +255,9 @@ class PointerInterpreter:
 class Au4Interpreter:
     """Receive AU-4 pointer interpreter of the HO pointer processor, one slot (NORM, AIS, LOP, CONC).
 
-    The TU-3 uses the same rules over its own offset range. The SS bits are not checked. In NORM every frame that neither carries the active offset under a normal
+    The SS bits are not checked. In NORM every frame that neither carries the active offset under a normal
     NDF nor is an AIS indication extends one run, whatever else it decodes to, and the eighth frame of the
-    run declares LOP instead of taking its own event.
+    run declares LOP instead of taking its own event. The TU-3 uses the same rules over its own offsets.
     """
 
     def __init__(self, member=False, offsets=AU4_OFFSETS):

@@ -1,9 +1,10 @@
+from bisect import bisect_right
 from fractions import Fraction
 
 import numpy as np
 
 from .e1 import TTB_WRAP, UI, IngressE1
-from .sdh import ROWS, VC4_COLS, Au4Interpreter, bip8, popcount8, trace_frame
+from .sdh import ROWS, VC4_COLS, Au4Interpreter, bip8, crc7, popcount8, trace_frame
 from .stm import Assembler, PointerPlacer, StmBuilder, StmParser, Vc4Source
 from .vc12 import tpos_triple
 
@@ -15,9 +16,9 @@ VC3_COLS = C3_COLS + 1
 VC3_BYTES = ROWS * VC3_COLS
 TUG3_COLS = VC3_COLS + 1
 TUG3_BYTES = ROWS * TUG3_COLS
+TUG3_PER_VC4 = 3
 
-# ITU-T G.707, Network node interface for the synchronous digital hierarchy (SDH), 9.3.1.3 (signal label C2):
-# asynchronous mapping of 34 368 or 44 736 kbit/s into the C-3
+# ITU-T G.707, Network node interface for the synchronous digital hierarchy (SDH), 9.3.1.3 (signal label C2)
 C2_ASYNC_C3 = 0x04
 C2_UNEQUIPPED = 0x00
 C2_EQUIPPED = 0x01
@@ -25,6 +26,8 @@ C2_EQUIPPED = 0x01
 # G.707, 9.3.1.4 (path status G1): REI counts 0 to 8, the other codes read as no error
 REI_MAX = 8
 J1_LONG_CHARS = 62
+CR = 0x0D
+LF = 0x0A
 
 # G.707, 8.2 (TU-3 pointer): offsets 0 to 764 in single bytes, offset 0 follows H3 in TUG-3 row 3
 TU3_OFFSETS = VC3_BYTES
@@ -32,15 +35,20 @@ TU3_SPLIT = 7 * VC3_COLS
 TU3_H1 = 0
 TU3_H2 = TUG3_COLS
 TU3_H3 = 2 * TUG3_COLS
-
-# pointer that puts J1 in row 1 of the TUG-3, as AU-4 pointer 522 does for the VC-4
 TU3_ALIGNED_PTR = TU3_SPLIT
+
+# G.707, 7.2.3 (TUG-2s via a TUG-3): null pointer indication in the first column of a TUG-2 structured TUG-3
+NPI_H1 = 0x9B
+NPI_H2 = 0xE0
 
 # builder choices, not G.707 figures
 C3_FILL_CENTRE = 1024
 JUST_BAND = 8
 STAMP_AGE_MAX = 511
+
 ACCEPT_FRAMES = 5
+TIM_PERIODS = 3
+TRACE_REPEAT = 3
 
 # G.707, 10.1.2.2 (asynchronous mapping of 34 368 kbit/s): three subframes of three rows, each with 1431 I
 # bits, five C1 and five C2 bits, S1, S2 and 573 R bits. Lower case c and s mark C2 and S2, the second
@@ -63,10 +71,13 @@ class C3Mapping:
     def __init__(self, name, kbit, rows, byte_bits, rows_per_subframe, per_subframe):
         self.name = name
         self.kbit = kbit
-        self.frame_time = UI * kbit * 1000 // FRAME_RATE
+        self.nominal_bits = kbit * 1000 // FRAME_RATE
+        self.frame_time = UI * self.nominal_bits
+        self.rows_per_subframe = rows_per_subframe
         self.subframes = ROWS // rows_per_subframe
         self.per_subframe = per_subframe
         self.opportunities = self.subframes * per_subframe
+        self.row_plans = list(rows)
         kinds = []
         groups = []
         for row, plan in enumerate(rows):
@@ -86,6 +97,11 @@ class C3Mapping:
         self.subframe_bits = self.fixed_bits // self.subframes
         self.control_group = self.group[self.control]
         self.opportunity_group = np.where(self.opportunity, self.group, 0)
+
+    @property
+    def capacity(self):
+        """Fewest and most tributary bits one C-3 can carry."""
+        return self.fixed_bits, self.fixed_bits + self.opportunities
 
     def carriers(self, data):
         """Bits of the C-3 that carry tributary bits, given which S bits carry data."""
@@ -121,41 +137,75 @@ class C3Mapping:
 
 E3 = C3Mapping("E3", E3_KBIT, [E3_ROW, E3_ROW, E3_LAST_ROW] * 3, E3_BYTE_BITS, 3, 2)
 DS3 = C3Mapping("DS3", DS3_KBIT, [DS3_ROW] * ROWS, DS3_BYTE_BITS, 1, 1)
+MAPPINGS = {"E3": E3, "DS3": DS3}
+
+
+class ArrivalFeed:
+    """Bytes of a tributary written to the builder as soon as their last bit has arrived."""
+
+    def __init__(self, source, start):
+        self.lane = IngressE1(source, start)
+
+    @property
+    def start(self):
+        return self.lane.start
+
+    def written(self, now):
+        if now <= self.lane.start:
+            return 0
+        return int((now - self.lane.start) / self.lane.byte_time)
+
+    def stamp(self, index):
+        return int(self.lane.arrival(index)) % TTB_WRAP
+
+
+class BusFeed:
+    """Bytes of a tributary written to the builder when a group ingress offers them on the bus."""
+
+    def __init__(self, ingress):
+        self.ingress = ingress
+
+    @property
+    def start(self):
+        return self.ingress.lane.start
+
+    def written(self, now):
+        return bisect_right(self.ingress.offer_times, now)
+
+    def stamp(self, index):
+        return self.ingress.stamps[index]
 
 
 class C3Builder:
-    """Maps one stamped E3 or DS3 bit stream into successive C-3s, each justification decided from the fill."""
+    """Maps one stamped E3 or DS3 bit stream into successive C-3s, each justification decided from the fill.
 
-    def __init__(self, mapping, source, start=0, centre=C3_FILL_CENTRE):
+    The C-3 of frame k is decided at tributary instants first + k * frame_time + subframe offsets, first
+    being start + centre unless given.
+    """
+
+    def __init__(self, mapping, source, start=0, centre=C3_FILL_CENTRE, feed=None, first=None):
         self.mapping = mapping
         self.source = source
-        self.lane = IngressE1(source, start)
+        self.feed = feed if feed is not None else ArrivalFeed(source, start)
         self.centre = centre
-        self.first = self.lane.start + centre
+        self.first = Fraction(self.feed.start + centre if first is None else first)
         self.sent = 0
         self.number = 0
         self.decisions = []
         self.errors = []
         self.margins = []
 
-    def written(self, now):
-        """Bytes whose last bit arrived by TTB instant now."""
-        if now <= self.lane.start:
-            return 0
-        return int((now - self.lane.start) / self.lane.byte_time)
-
     def fill(self, now, sent):
         """Bits held at now, in sixteenths of a UI, as 128 (W - 1) + D - 16 R from the stamp of the last byte."""
-        written = self.written(now)
+        written = self.feed.written(now)
         if written == 0:
             return -16 * sent
-        stamp = int(self.lane.arrival(written - 1)) % TTB_WRAP
-        age = min((now - stamp) % TTB_WRAP, STAMP_AGE_MAX)
+        age = min((int(now) - self.feed.stamp(written - 1)) % TTB_WRAP, STAMP_AGE_MAX)
         return 128 * (written - 1) + age - 16 * sent
 
     def decision_time(self, number, subframe):
         m = self.mapping
-        return int(self.first + number * m.frame_time + Fraction(subframe * m.frame_time, m.subframes))
+        return self.first + number * m.frame_time + Fraction(subframe * m.frame_time, m.subframes)
 
     def next(self):
         m = self.mapping
@@ -176,7 +226,7 @@ class C3Builder:
         # least slack between a data bit's arrival and its slot, with the C-3 sent evenly over the frame
         slots = np.nonzero(m.carriers(data))[0]
         send = float(self.first) + self.number * m.frame_time + slots * (m.frame_time / C3_BITS)
-        arrive = float(self.lane.start) + (self.sent + np.arange(1, count + 1)) * (UI / float(self.source.rate))
+        arrive = float(self.feed.start) + (self.sent + np.arange(1, count + 1)) * (UI / float(self.source.rate))
         self.margins.append(float(np.min(send - arrive)))
 
         self.decisions.append(data)
@@ -208,7 +258,7 @@ class C3Parser:
 def trace_frame64(text):
     """64-byte J1 trace: 62 T.50 characters, then CR and LF."""
     chars = text.encode("ascii")[:J1_LONG_CHARS].ljust(J1_LONG_CHARS, b" ")
-    return bytes(c & 0x7F for c in chars) + b"\r\n"
+    return bytes(c & 0x7F for c in chars) + bytes([CR, LF])
 
 
 def g1_byte(rei=0, rdi=0):
@@ -216,12 +266,16 @@ def g1_byte(rei=0, rdi=0):
 
 
 class Vc3Source:
-    """VC-3 of 9 x 85 bytes: POH column with J1, B3, C2 and G1, then the C-3 of a builder."""
+    """VC-3 of 9 x 85 bytes: POH column with J1, B3, C2 and G1, then the C-3 of a builder.
+
+    An unequipped VC-3 is zero apart from its B3, and its builder is not advanced.
+    """
 
     def __init__(self, c3s, j1_text="CPD VC3", long_trace=False, c2=C2_ASYNC_C3):
         self.c3s = c3s
         self.j1 = trace_frame64(j1_text) if long_trace else trace_frame(j1_text)
         self.c2 = c2
+        self.equipped = True
         self.rei = 0
         self.rdi = 0
         self.number = 0
@@ -230,11 +284,12 @@ class Vc3Source:
 
     def next(self):
         vc3 = np.zeros((ROWS, VC3_COLS), np.uint8)
-        vc3[:, 1:] = np.asarray(self.c3s.next(), np.uint8).reshape(ROWS, C3_COLS)
-        vc3[0, 0] = self.j1[self.number % len(self.j1)]
+        if self.equipped:
+            vc3[:, 1:] = np.asarray(self.c3s.next(), np.uint8).reshape(ROWS, C3_COLS)
+            vc3[0, 0] = self.j1[self.number % len(self.j1)]
+            vc3[2, 0] = self.c2
+            vc3[3, 0] = g1_byte(self.rei, self.rdi)
         vc3[1, 0] = self.last_b3
-        vc3[2, 0] = self.c2
-        vc3[3, 0] = g1_byte(self.rei, self.rdi)
         flat = vc3.reshape(-1)
         self.last_b3 = bip8(flat)
 
@@ -249,8 +304,12 @@ class Persistence:
     """Value accepted once it has been seen in ACCEPT_FRAMES frames in a row."""
 
     def __init__(self, value):
-        self.accepted = value
-        self.candidate = value
+        self.initial = value
+        self.reset()
+
+    def reset(self):
+        self.accepted = self.initial
+        self.candidate = self.initial
         self.count = 0
 
     def frame(self, value):
@@ -261,10 +320,102 @@ class Persistence:
         return self.accepted
 
 
-class Vc3Monitor:
-    """B3, C2, G1 and J1 of the VC-3s of one path, fed with whole VC-3s in order."""
+class TraceMonitor:
+    """J1 of one path: bytes placed by their own content, TIM per trace period and the accepted trace.
 
-    def __init__(self, expected_c2=C2_ASYNC_C3):
+    A 16-byte trace starts at the byte with its MSB set, and a 64-byte trace ends at an LF after a CR.
+    Judging starts with the first byte 0 so placed, and a period cut short by a mark counts as a mismatch.
+    TIM is declared after TIM_PERIODS periods in a row with a mismatch and cleared after as many clean
+    ones. A period is accepted after TRACE_REPEAT equal periods in a row, a 16-byte one only with a good
+    CRC-7.
+    """
+
+    def __init__(self, expected, tim_en=True):
+        self.expected = bytes(expected)
+        self.length = len(self.expected)
+        self.tim_en = tim_en
+        self.reset()
+
+    def reset(self):
+        self.index = None
+        self.previous = None
+        self.started = False
+        self.period = []
+        self.mismatch = False
+        self.level = False
+        self.run = 0
+        self.accepted = None
+        self.last_period = None
+        self.repeats = 0
+        self.periods = []
+
+    @property
+    def tim(self):
+        return self.tim_en and self.level
+
+    def _place(self, byte):
+        if self.length == 16:
+            if byte & 0x80:
+                return 0
+        elif self.previous == CR and byte == LF:
+            return self.length - 1
+        if self.index is None:
+            return None
+        return (self.index + 1) % self.length
+
+    def byte(self, byte):
+        index = self._place(byte)
+        self.previous = byte
+        self.index = index
+        if index is None:
+            return
+
+        # a mark that comes before the period is complete ends it as a mismatch
+        if index == 0 and self.period:
+            self.mismatch = True
+            self._period_end()
+        if index == 0:
+            self.started = True
+        if not self.started:
+            return
+        self.period.append(byte)
+        self.mismatch |= byte != self.expected[index]
+        if index == self.length - 1:
+            self._period_end()
+
+    def _period_end(self):
+        period = bytes(self.period)
+        mismatch = self.mismatch or len(period) != self.length
+        self.periods.append((period, mismatch))
+        self.period = []
+        self.mismatch = False
+        if mismatch != self.level:
+            self.run += 1
+            if self.run >= TIM_PERIODS:
+                self.level = mismatch
+                self.run = 0
+        else:
+            self.run = 0
+
+        usable = len(period) == self.length and (self.length != 16 or crc7(period) == period[0] & 0x7F)
+        if not usable:
+            self.last_period = None
+            self.repeats = 0
+            return
+        self.repeats = self.repeats + 1 if period == self.last_period else 1
+        self.last_period = period
+        if self.repeats >= TRACE_REPEAT:
+            self.accepted = period
+
+
+class Vc3Monitor:
+    """B3, C2, G1 and J1 of the VC-3s of one path, fed with whole VC-3s in order.
+
+    The first VC-3 after a restart is not checked for B3. A restart after a defect also clears the trace,
+    label and RDI detectors.
+    """
+
+    def __init__(self, expected_c2=C2_ASYNC_C3, expected_j1=None, tim_en=True):
         self.expected_c2 = expected_c2
         self.last_bip = None
         self.b3_errors = []
@@ -273,9 +424,14 @@ class Vc3Monitor:
         self.j1 = []
         self.c2_filter = Persistence(expected_c2)
         self.rdi_filter = Persistence(0)
+        self.trace = TraceMonitor(expected_j1 if expected_j1 is not None else trace_frame("CPD VC3"), tim_en)
 
-    def restart(self):
+    def restart(self, detectors=False):
         self.last_bip = None
+        if detectors:
+            self.c2_filter.reset()
+            self.rdi_filter.reset()
+            self.trace.reset()
 
     def vc3(self, vc3):
         vc3 = np.asarray(vc3, np.uint8).reshape(-1)
@@ -290,6 +446,7 @@ class Vc3Monitor:
         self.c2.append(int(poh[2]))
         self.c2_filter.frame(int(poh[2]))
         self.j1.append(int(poh[0]))
+        self.trace.byte(int(poh[0]))
 
     @property
     def rdi(self):
@@ -301,7 +458,14 @@ class Vc3Monitor:
 
     @property
     def plm(self):
-        return self.c2_filter.accepted not in (self.expected_c2, C2_EQUIPPED, C2_UNEQUIPPED)
+        accepted = self.c2_filter.accepted
+        if C2_EQUIPPED in (accepted, self.expected_c2):
+            return False
+        return accepted not in (self.expected_c2, C2_UNEQUIPPED)
+
+    @property
+    def tim(self):
+        return self.trace.tim
 
     def b3_total(self):
         return sum(e for e in self.b3_errors if e)
@@ -315,22 +479,30 @@ def _tu3_positions():
 TU3_POSITIONS = _tu3_positions()
 
 
+def tug3_index(slot, k):
+    return TUG3_PER_VC4 * slot + k
+
+
 # G.707, 7.2.1 (multiplexing of TUG-3s into a VC-4): POH, two fixed stuff columns, then the three TUG-3s
 # byte-interleaved
-def tug3_vc4_index(tug3):
-    """VC-4 byte index (row * 261 + col) of the 9 x 86 bytes of one TUG-3, row by row."""
-    return np.array([row * VC4_COLS + 3 + 3 * col + tug3 for row in range(ROWS) for col in range(TUG3_COLS)])
+def tug3_vc4_index(k):
+    """VC-4 byte index (row * 261 + col) of the 9 x 86 bytes of TUG-3 k, row by row."""
+    return np.array([row * VC4_COLS + 3 + 3 * col + k for row in range(ROWS) for col in range(TUG3_COLS)])
 
 
-TUG3_VC4_INDEX = np.stack([tug3_vc4_index(k) for k in range(3)])
+TUG3_VC4_INDEX = np.stack([tug3_vc4_index(k) for k in range(TUG3_PER_VC4)])
 
 
 class Tu3Placer(PointerPlacer):
-    """One TU-3 in its TUG-3, with scripted pointer events and AIS, one 9 x 86 TUG-3 per VC-4 frame."""
+    """One TU-3 in its TUG-3, with scripted pointer events and AIS, one 9 x 86 TUG-3 per VC-4 frame.
 
-    def __init__(self, vc3, pointer=TU3_ALIGNED_PTR):
+    With ndf the first frame carries the pointer with an enabled NDF, as after the path is equipped.
+    """
+
+    def __init__(self, vc3, pointer=TU3_ALIGNED_PTR, ndf=False):
         super().__init__(vc3, pointer, VC3_BYTES, 1, TU3_SPLIT, TU3_OFFSETS)
         self.vc3 = vc3
+        self.after_ais = ndf
 
     def frame(self):
         tug3 = np.zeros(TUG3_BYTES, np.uint8)
@@ -350,13 +522,14 @@ class Tu3Interpreter(Au4Interpreter):
 class Tu3Receiver:
     """TU-3 pointer interpretation, VC-3 assembly, POH monitor and C-3 demapping of one TUG-3."""
 
-    def __init__(self, mapping=None, expected_c2=C2_ASYNC_C3):
+    def __init__(self, mapping=None, expected_c2=C2_ASYNC_C3, expected_j1=None):
         self.interp = Tu3Interpreter()
         self.assembler = Assembler(VC3_BYTES)
-        self.monitor = Vc3Monitor(expected_c2)
+        self.monitor = Vc3Monitor(expected_c2, expected_j1)
         self.parser = C3Parser(mapping) if mapping is not None else None
         self.events = []
         self.states = []
+        self.words = []
         self.arrivals = []
         self.frames = 0
 
@@ -371,6 +544,7 @@ class Tu3Receiver:
         tug3 = np.asarray(tug3, np.uint8).reshape(-1)
         self._feed(tug3[TU3_POSITIONS[TU3_SPLIT:]], TU3_SPLIT)
         state, before = self.interp.state, self.interp.offset
+        self.words.append((int(tug3[TU3_H1]), int(tug3[TU3_H2])))
         event = self.interp.frame(int(tug3[TU3_H1]), int(tug3[TU3_H2]))
         if event is None and self.interp.state == "NORM" and (state != "NORM" or self.interp.offset != before):
             event = "new"
@@ -378,7 +552,7 @@ class Tu3Receiver:
         self.states.append(self.interp.state)
         if self.interp.state != "NORM":
             self.assembler.reset()
-            self.monitor.restart()
+            self.monitor.restart(detectors=True)
         else:
             # a new pointer drops the VC-3 in progress, whose last bytes may already be the new container's
             if event in ("ndf", "new"):
@@ -409,33 +583,42 @@ class Tu3Receiver:
 
 
 class MixedVc4Source(Vc4Source):
-    """VC-4 whose TUG-3s carry seven TUG-2s or one TU-3 each."""
+    """VC-4 whose TUG-3s carry seven TUG-2s or one TU-3 each, keyed by TUG-3 number k.
 
-    def __init__(self, tu12s, tu3s, **options):
+    With npi every TUG-2 structured TUG-3 carries the null pointer indication in rows 1 and 2 of its
+    first column.
+    """
+
+    def __init__(self, tu12s, tu3s, npi=False, **options):
         super().__init__(tu12s, **options)
         self.tu3s = tu3s
-        for tug3 in tu3s:
-            assert all(tu12s[tug3 * 21 + i] is None for i in range(21))
+        self.npi = npi
+        for k in tu3s:
+            assert all(tu12s[k * 21 + i] is None for i in range(21)), f"TU-12 placed in TU-3 structured TUG-3 {k}"
 
     def place(self, vc4, phase):
         super().place(vc4, phase)
-        for tug3, placer in self.tu3s.items():
-            vc4[TUG3_VC4_INDEX[tug3]] = placer.frame()
+        for k in range(TUG3_PER_VC4):
+            if k in self.tu3s:
+                vc4[TUG3_VC4_INDEX[k]] = self.tu3s[k].frame()
+            elif self.npi:
+                vc4[TUG3_VC4_INDEX[k][[TU3_H1, TU3_H2]]] = NPI_H1, NPI_H2
 
 
 class Vc3StmBuilder(StmBuilder):
     """Upstream multiplexer whose VC-4s may carry TU-3s, keyed by (slot, TUG-3)."""
 
-    def __init__(self, n, sources, tu3s, **options):
+    def __init__(self, n, sources, tu3s, npi=False, **options):
         for pos in sources:
-            slot, tug3, _, _ = tpos_triple(pos)
-            assert (slot, tug3) not in tu3s, f"E1 {pos} sits in a TU-3 structured TUG-3"
+            slot, k, _, _ = tpos_triple(pos)
+            assert (slot, k) not in tu3s, f"E1 {pos} sits in a TU-3 structured TUG-3"
         self.tu3s = tu3s
+        self.npi = npi
         super().__init__(n, sources, **options)
 
     def vc4_source(self, slot, placers, phase):
-        mine = {tug3: placer for (s, tug3), placer in self.tu3s.items() if s == slot}
-        return MixedVc4Source(placers, mine, j1_text=f"CPD VC4 {slot}", phase=phase)
+        mine = {k: placer for (s, k), placer in self.tu3s.items() if s == slot}
+        return MixedVc4Source(placers, mine, npi=self.npi, j1_text=f"CPD VC4 {slot}", phase=phase)
 
 
 class Vc3StmParser(StmParser):
@@ -447,9 +630,9 @@ class Vc3StmParser(StmParser):
 
     def _vc4(self, slot, vc4):
         super()._vc4(slot, vc4)
-        for (s, tug3), receiver in self.tu3.items():
+        for (s, k), receiver in self.tu3.items():
             if s == slot:
-                receiver.frame(vc4[TUG3_VC4_INDEX[tug3]])
+                receiver.frame(vc4[TUG3_VC4_INDEX[k]])
 
     def _tu_break(self, slot):
         super()._tu_break(slot)

@@ -158,6 +158,9 @@ class ArrivalFeed:
     def stamp(self, index):
         return int(self.lane.arrival(index)) % TTB_WRAP
 
+    def ready(self, index):
+        return float(self.lane.start) + (np.asarray(index) + 1) * float(self.lane.byte_time)
+
 
 class BusFeed:
     """Bytes of a tributary written to the builder when a group ingress offers them on the bus."""
@@ -174,6 +177,9 @@ class BusFeed:
 
     def stamp(self, index):
         return self.ingress.stamps[index]
+
+    def ready(self, index):
+        return self.ingress.offer_times[np.asarray(index)]
 
 
 class C3Builder:
@@ -223,11 +229,11 @@ class C3Builder:
         bits = self.source.bits(self.sent, count)
         c3 = m.map(bits, data)
 
-        # least slack between a data bit's arrival and its slot, with the C-3 sent evenly over the frame
+        # least slack between a data bit's byte being written and its slot, with the C-3 sent evenly over the frame
         slots = np.nonzero(m.carriers(data))[0]
         send = float(self.first) + self.number * m.frame_time + slots * (m.frame_time / C3_BITS)
-        arrive = float(self.feed.start) + (self.sent + np.arange(1, count + 1)) * (UI / float(self.source.rate))
-        self.margins.append(float(np.min(send - arrive)))
+        ready = np.asarray(self.feed.ready((self.sent + np.arange(count)) // 8), float)
+        self.margins.append(float(np.min(send - ready)))
 
         self.decisions.append(data)
         self.errors.append(errors)

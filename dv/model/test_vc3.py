@@ -1,4 +1,5 @@
 import sys
+from fractions import Fraction
 from pathlib import Path
 
 import numpy as np
@@ -11,8 +12,11 @@ from model.sdh import VC4_BYTES, VC4_COLS, pointer_word  # noqa: E402
 from model.stm import Tu12Placer, Vc4Source  # noqa: E402
 from model.vc12 import TU12_VC4_INDEX, Vc12Source  # noqa: E402
 from model.vc3 import (  # noqa: E402
-    DS3, E3, TU3_H1, TUG3_VC4_INDEX, C3Builder, C3Parser, MixedVc4Source, Tu3Interpreter, Tu3Placer,
-    Tu3Receiver, Vc3Monitor, Vc3Source, Vc3StmBuilder, Vc3StmParser,
+    DS3, E3, MAPPINGS, TU3_H1, TUG3_VC4_INDEX, BusFeed, C3Builder, C3Parser, MixedVc4Source, Tu3Interpreter,
+    Tu3Placer, Tu3Receiver, Vc3Monitor, Vc3Source, Vc3StmBuilder, Vc3StmParser,
+)
+from model.vc3_bus import (  # noqa: E402
+    GroupBus, GroupEgress, GroupIngress, GroupSink, GroupTimeBase, ingress_faults,
 )
 
 # per subframe, as G.707 counts them: information, control, opportunity, overhead and fixed stuff bits
@@ -20,8 +24,18 @@ G707_COUNTS = {
     "E3": {"subframes": 3, "I": 1431, "C": 10, "S": 2, "O": 0, "R": 573},
     "DS3": {"subframes": 9, "I": 621, "C": 5, "S": 1, "O": 2, "R": 43},
 }
-MAPPINGS = {"E3": E3, "DS3": DS3}
 
+# per row of an E3 subframe, from the byte plan of the figure: two rows with two C bytes each, then the row
+# with one C byte and the S1 and S2 bytes
+E3_ROW_COUNTS = [
+    {"I": 480, "C": 4, "S": 0, "O": 0, "R": 188},
+    {"I": 480, "C": 4, "S": 0, "O": 0, "R": 188},
+    {"I": 471, "C": 2, "S": 2, "O": 0, "R": 197},
+]
+
+# bits of one tributary in 125 us at its nominal rate, and per frame of the group time base
+NOMINAL_BITS = {"E3": 4296, "DS3": 5592}
+TIME_PER_FRAME = {"E3": 68736, "DS3": 89472}
 
 def _run_c3(mapping, ppm, frames, seed=5, corrupt=None):
     source = E1Source(seed, ppm)
@@ -39,18 +53,47 @@ def _run_c3(mapping, ppm, frames, seed=5, corrupt=None):
 def test_bit_plan_counts(name):
     mapping = MAPPINGS[name]
     counts = G707_COUNTS[name]
+    assert mapping.kinds.size == 9 * 84 * 8
+    assert set(mapping.kinds) <= set("ICSOR")
     kinds = mapping.kinds.reshape(counts["subframes"], -1)
     for kind in "ICSOR":
         assert np.all((kinds == kind).sum(axis=1) == counts[kind]), kind
-    assert mapping.kinds.size == 9 * 84 * 8
 
-    # five C bits per opportunity, all ahead of its S bit
+    rows = mapping.kinds.reshape(9, 84 * 8)
+    row_counts = E3_ROW_COUNTS * 3 if name == "E3" else [{k: v for k, v in counts.items() if k != "subframes"}] * 9
+    for row, expected in zip(rows, row_counts):
+        assert {kind: int((row == kind).sum()) for kind in "ICSOR"} == expected
+
+    # five C bits per opportunity, all ahead of its S bit, and in an E3 five C1 and five C2 per subframe
     group = mapping.group
     for j in range(mapping.opportunities):
         controls = np.nonzero(mapping.control & (group == j))[0]
         opportunity = np.nonzero(mapping.opportunity & (group == j))[0]
         assert controls.size == 5 and opportunity.size == 1
         assert controls.max() < opportunity[0]
+        subframe = opportunity[0] // (mapping.rows_per_subframe * 84 * 8)
+        assert controls.min() // (mapping.rows_per_subframe * 84 * 8) == subframe
+    assert mapping.opportunities == counts["subframes"] * counts["S"]
+
+
+@pytest.mark.parametrize("name", ["E3", "DS3"])
+def test_nominal_bit_budget(name):
+    mapping = MAPPINGS[name]
+    counts = G707_COUNTS[name]
+    nominal = NOMINAL_BITS[name]
+    assert mapping.nominal_bits == nominal and mapping.frame_time == 16 * nominal
+    assert mapping.fixed_bits == counts["subframes"] * counts["I"]
+
+    # the nominal rate fills every fixed bit and three S bits a frame, and 20 ppm either way stays inside
+    low, high = mapping.capacity
+    assert (low, high) == (mapping.fixed_bits, mapping.fixed_bits + counts["subframes"] * counts["S"])
+    assert nominal - low == 3
+    assert low < nominal * (1 - 20e-6) and nominal * (1 + 20e-6) < high
+
+    for n in (1, 4, 16):
+        timebase = GroupTimeBase(name, n)
+        assert timebase.per_frame == TIME_PER_FRAME[name] == 16 * nominal
+        assert timebase.value(2430 * n) == TIME_PER_FRAME[name] % 65536
 
 
 def test_e3_bytes():
@@ -402,3 +445,121 @@ def test_tu3_resyncs_after_an_au4_ndf():
     assert all(state == "NORM" for state in receiver.states[2:])
     result = match_stream(receiver.bits_since(receiver.arrivals[resync]), tributary, 30 * 6000)
     assert result[1] >= 0 and result[3] is None and result[2] > 12 * E3.fixed_bits
+
+
+@pytest.mark.parametrize("name, n", [("E3", 1), ("DS3", 16)])
+def test_time_base_accumulator(name, n):
+    timebase = GroupTimeBase(name, n, origin=40)
+    value, accumulator = 0, 0
+    cycles = 3 * 2430 * n
+    for cycle in range(40, 40 + cycles):
+        assert (timebase.value(cycle), timebase.accumulator(cycle)) == (value, accumulator)
+        accumulator += timebase.step
+        value = (value + accumulator // 405) % 65536
+        accumulator %= 405
+    assert timebase.value(40 + cycles) == 3 * TIME_PER_FRAME[name] % 65536
+
+    # the 16-bit value wraps within the first frame at either rate
+    wrap = timebase.first_cycle_at(65536)
+    assert wrap < 40 + 2430 * n and timebase.value(wrap) < timebase.value(wrap - 1)
+    assert timebase.first_cycle_at(timebase.time(1234)) == 1234
+    assert timebase.first_cycle_at(timebase.time(1234) + Fraction(1, 405)) == 1235
+
+
+def _offers(ingress, frames, n):
+    cycles, data, stamps = [], [], []
+    for number in range(frames):
+        valid, bytes_, stamp = ingress.fill(number * 2430 * n, 2430 * n)
+        at = np.nonzero(valid)[0]
+        cycles.extend(at + number * 2430 * n)
+        data.extend(bytes_[at])
+        stamps.extend(stamp[at])
+    return list(zip(cycles, stamps)), data
+
+
+@pytest.mark.parametrize("name, ppm, n, group", [("E3", 20, 1, 0), ("DS3", -20, 1, 2), ("DS3", 20, 16, 47)])
+def test_ingress_offers_keep_the_rule(name, ppm, n, group):
+    timebase = GroupTimeBase(name, n)
+    bus = GroupBus(n, slot_origin=7)
+    source = E1Source(31, ppm)
+    ingress = GroupIngress(source, timebase, bus, group, start_cycle=300, seed=4)
+    frames = 6
+    records, data = _offers(ingress, frames, n)
+    start = ingress.lane.start
+    assert ingress_faults(records, data, source, start, timebase, bus, group) == []
+    # every byte whose last bit arrived at least a rotation before the end has been offered
+    byte_time = 128 / (1 + ppm * 1e-6)
+    expected = float(timebase.time(frames * 2430 * n - bus.rotation) - start) / byte_time
+    assert expected - 1 <= len(records) <= expected + 22
+
+    # each of these breaks the rule once
+    late = [records[0], (records[1][0] + bus.rotation, records[1][1])] + records[2:40]
+    assert [f[0] for f in ingress_faults(late, data, source, start, timebase, bus, group)] == [1, 2]
+    early = [(records[0][0] - 2 * bus.rotation, records[0][1])] + records[1:40]
+    assert [f[1] for f in ingress_faults(early, data, source, start, timebase, bus, group)] == [
+        "offered before its last bit arrived"]
+    stamped = records[:10] + [(records[10][0], records[10][1] + 1)] + records[11:40]
+    assert [f[0] for f in ingress_faults(stamped, data, source, start, timebase, bus, group)] == [10]
+    skipped = data[:5] + data[6:41]
+    assert ingress_faults(records[:40], skipped, source, start, timebase, bus, group)[0][0] == 5
+    away = [(records[3][0] + 21, records[3][1])]
+    assert ingress_faults(records[:3] + away, data, source, start, timebase, bus, group)[0][1] == (
+        "not a visit of the group")
+
+
+def _ideal_egress(sink, egress, bits, rate, first_cycle, length, lead=2048):
+    """Bytes of bits leave at the source's own clock, the first one lead sixteenths after first_cycle."""
+    data = np.packbits(bits[:bits.size // 8 * 8])
+    anchor = float(sink.timebase.time(first_cycle)) + lead
+    stamps = np.floor(anchor + 8 * np.arange(data.size) * (16 / rate)).astype(np.int64)
+    egress.run(data, stamps, first_cycle, length)
+    sink.take(egress.records)
+    return stamps
+
+
+@pytest.mark.parametrize("name", ["E3", "DS3"])
+@pytest.mark.parametrize("ppm", [-20, 0, 20])
+def test_line_round_trip(name, ppm):
+    mapping = MAPPINGS[name]
+    frames = 160
+    k = {"E3": 0, "DS3": 2}[name]
+    timebase = GroupTimeBase(name, 1)
+    bus = GroupBus(1)
+    source = E1Source(40 + ppm, ppm)
+    ingress = GroupIngress(source, timebase, bus, group=k, start_cycle=500, seed=ppm + 50)
+    ingress.run(0, (frames + 4) * 2430)
+    builder = C3Builder(mapping, source, feed=BusFeed(ingress))
+    trace = f"CPD {name} {ppm:+d}"
+    vc3 = Vc3Source(builder, j1_text=trace)
+    line = Vc3StmBuilder(1, {}, {(0, k): Tu3Placer(vc3, ndf=True)})
+    receiver = Tu3Receiver(mapping, expected_j1=trace_frame(trace))
+    parser = Vc3StmParser(1, {(0, k): receiver})
+    for _ in range(frames):
+        parser.frame(line.next_frame())
+
+    # the bus delivered every bit before the C-3 needed it
+    assert min(builder.margins) > 0
+
+    # the VC-4 is found a few frames in, and its TU-3 on the third equal pointer after that
+    assert [(n, e) for n, e in enumerate(receiver.events) if e] == [(2, "new")]
+    assert receiver.interp.offset == 595
+    monitor = receiver.monitor
+    assert monitor.b3_errors[0] is None and not any(monitor.b3_errors[1:])
+    assert not (monitor.uneq or monitor.plm or monitor.rdi or monitor.tim)
+    assert monitor.trace.accepted == trace_frame(trace)
+
+    bits = receiver.bits_since(0)
+    result = match_stream(bits, source, 4 * 8 * 6000)
+    assert result is not None and result[1] >= 0 and result[3] is None
+    assert result[2] >= (frames - 8) * mapping.fixed_bits
+
+    # through the egress rule to the sink, every bit once and in order at the source's own clock
+    sink = GroupSink(source, timebase, bus, k)
+    egress = GroupEgress(timebase, bus, k)
+    _ideal_egress(sink, egress, bits[result[0]:], float(source.rate), 3 * 2430, (frames - 3) * 2430)
+    assert sink.rule_faults() == []
+    delivered = sink.check(4 * 8 * 6000)
+    assert delivered[1] == result[1] and delivered[3] is None
+    assert delivered[2] >= (frames - 10) * mapping.fixed_bits
+    ptp, step = sink.phase(delivered, 0)
+    assert ptp <= 1 / 16 and step <= 1 / 16

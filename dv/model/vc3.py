@@ -1,4 +1,3 @@
-from bisect import bisect_right
 from fractions import Fraction
 
 import numpy as np
@@ -43,6 +42,7 @@ NPI_H2 = 0xE0
 
 # builder choices, not G.707 figures
 C3_FILL_CENTRE = 1024
+BUS_FILL_CENTRE = 3072
 JUST_BAND = 8
 STAMP_AGE_MAX = 511
 
@@ -143,6 +143,8 @@ MAPPINGS = {"E3": E3, "DS3": DS3}
 class ArrivalFeed:
     """Bytes of a tributary written to the builder as soon as their last bit has arrived."""
 
+    centre = C3_FILL_CENTRE
+
     def __init__(self, source, start):
         self.lane = IngressE1(source, start)
 
@@ -163,7 +165,12 @@ class ArrivalFeed:
 
 
 class BusFeed:
-    """Bytes of a tributary written to the builder when a group ingress offers them on the bus."""
+    """Bytes of a tributary written to the builder when a group ingress offers them on the bus.
+
+    A byte can wait most of a rotation for its visit, so the fill is held further from empty.
+    """
+
+    centre = BUS_FILL_CENTRE
 
     def __init__(self, ingress):
         self.ingress = ingress
@@ -173,13 +180,16 @@ class BusFeed:
         return self.ingress.lane.start
 
     def written(self, now):
-        return bisect_right(self.ingress.offer_times, now)
+        return int(np.searchsorted(self.ingress.offer_times, float(now), side="right"))
 
     def stamp(self, index):
         return self.ingress.stamps[index]
 
     def ready(self, index):
-        return self.ingress.offer_times[np.asarray(index)]
+        """Instant at which each byte was offered, infinite for a byte not offered yet."""
+        index = np.asarray(index)
+        times = self.ingress.offer_times
+        return np.where(index < times.size, times[np.minimum(index, times.size - 1)], np.inf)
 
 
 class C3Builder:
@@ -189,12 +199,12 @@ class C3Builder:
     being start + centre unless given.
     """
 
-    def __init__(self, mapping, source, start=0, centre=C3_FILL_CENTRE, feed=None, first=None):
+    def __init__(self, mapping, source, start=0, centre=None, feed=None, first=None):
         self.mapping = mapping
         self.source = source
         self.feed = feed if feed is not None else ArrivalFeed(source, start)
-        self.centre = centre
-        self.first = Fraction(self.feed.start + centre if first is None else first)
+        self.centre = self.feed.centre if centre is None else centre
+        self.first = Fraction(self.feed.start + self.centre if first is None else first)
         self.sent = 0
         self.number = 0
         self.decisions = []

@@ -175,21 +175,47 @@ class GroupEgress:
     def run(self, data, stamps, first_cycle, length):
         """Issues bytes of data, with unwrapped stamps, from the first one not yet issued; returns the count."""
         issued = len(self.records)
-        for cycle in self.bus.visits(self.group, first_cycle, length):
-            rotation = int(self.bus.rotation_of(cycle))
+        visits = self.bus.visits(self.group, first_cycle, length)
+        rotations, starts = np.unique(self.bus.rotation_of(visits), return_index=True)
+        for rotation, cycles in zip(rotations.tolist(), np.split(visits, starts[1:])):
             if rotation != self.rotation:
                 head = self.bus.slot_origin + rotation * self.bus.rotation + GROUP_SLOTS * self.group
                 self.rotation = rotation
                 self.head = int(self.timebase.value(head))
                 self.count = 0
-            if issued == len(data) or self.count == GROUP_SLOTS:
-                continue
-            stamp = int(stamps[issued]) % TTB_WRAP
-            if (stamp - self.head) % TTB_WRAP < GROUP_EGRESS_LEAD:
-                self.records.append((int(cycle), int(data[issued]), stamp))
+            for cycle in cycles.tolist():
+                if issued == len(data) or self.count == GROUP_SLOTS:
+                    break
+                stamp = int(stamps[issued]) % TTB_WRAP
+                if (stamp - self.head) % TTB_WRAP >= GROUP_EGRESS_LEAD:
+                    break
+                self.records.append((cycle, int(data[issued]), stamp))
                 issued += 1
                 self.count += 1
         return issued
+
+
+def _window_ptp(cycles, values, window):
+    """Largest max - min of values over any run of entries spanning at most window cycles."""
+    size = values.size
+    levels = [(values, values)]
+    span = 1
+    while 2 * span <= size:
+        high, low = levels[-1]
+        levels.append((np.maximum(high[:-span], high[span:]), np.minimum(low[:-span], low[span:])))
+        span *= 2
+    end = np.arange(size)
+    start = np.searchsorted(cycles, cycles - window, side="left")
+    level = np.floor(np.log2(end - start + 1)).astype(int)
+    worst = 0.0
+    for k in np.unique(level):
+        pick = level == k
+        high, low = levels[k]
+        first, last = start[pick], end[pick] - (1 << k) + 1
+        top = np.maximum(high[first], high[last])
+        bottom = np.minimum(low[first], low[last])
+        worst = max(worst, float((top - bottom).max()))
+    return worst
 
 
 class GroupSink:
@@ -213,27 +239,26 @@ class GroupSink:
 
     def rule_faults(self):
         """Records that break the egress rule, as (record index, reason)."""
-        faults = []
         cycles, _, stamps = self.arrays()
-        per_rotation = {}
-        last = None
-        for index, (cycle, stamp) in enumerate(zip(cycles, stamps)):
-            if self.bus.slot(cycle) // GROUP_SLOTS != self.group:
-                faults.append((index, "not a visit of the group"))
-                continue
-            if last is not None and cycle <= last:
-                faults.append((index, "two bytes at one visit"))
-            last = cycle
-            rotation = int(self.bus.rotation_of(cycle))
-            per_rotation[rotation] = per_rotation.get(rotation, 0) + 1
-            if per_rotation[rotation] > GROUP_SLOTS:
-                faults.append((index, "more than 21 bytes in a rotation"))
-            head = self.bus.slot_origin + rotation * self.bus.rotation + GROUP_SLOTS * self.group
-            if (stamp - int(self.timebase.value(head))) % TTB_WRAP >= GROUP_EGRESS_LEAD:
-                faults.append((index, "stamp not within the lead of the rotation's first visit"))
-            elif index and not 0 < (stamp - stamps[index - 1]) % TTB_WRAP < GROUP_EGRESS_LEAD:
-                faults.append((index, "stamp not after the previous one"))
-        return faults
+        if cycles.size == 0:
+            return []
+        faults = {}
+
+        def flag(where, reason):
+            for index in np.nonzero(where)[0]:
+                faults.setdefault(int(index), reason)
+
+        flag(self.bus.slot(cycles) // GROUP_SLOTS != self.group, "not a visit of the group")
+        flag(np.concatenate([[False], np.diff(cycles) <= 0]), "two bytes at one visit")
+        rotations = self.bus.rotation_of(cycles)
+        first = np.searchsorted(rotations, rotations, side="left")
+        flag(np.arange(cycles.size) - first >= GROUP_SLOTS, "more than 21 bytes in a rotation")
+        heads = self.bus.slot_origin + rotations * self.bus.rotation + GROUP_SLOTS * self.group
+        flag((stamps - self.timebase.value(heads)) % TTB_WRAP >= GROUP_EGRESS_LEAD,
+             "stamp not within the lead of the rotation's first visit")
+        steps = np.diff(stamps) % TTB_WRAP
+        flag(np.concatenate([[False], (steps == 0) | (steps >= GROUP_EGRESS_LEAD)]), "stamp not after the previous one")
+        return sorted(faults.items())
 
     def check(self, search):
         """(first received bit, first source bit, bits in order, first break or None) past leading all-ones."""
@@ -254,12 +279,8 @@ class GroupSink:
         cycles, residual = self.residual(result)
         keep = cycles >= from_cycle
         cycles, residual = cycles[keep], residual[keep]
-        window = window_frames * FRAME_CYCLES * self.bus.n
-        worst = 0.0
-        start = 0
-        for end in range(residual.size):
-            while cycles[end] - cycles[start] > window:
-                start += 1
-            worst = max(worst, float(residual[start:end + 1].max() - residual[start:end + 1].min()))
-        step = float(np.abs(np.diff(residual)).max()) if residual.size > 1 else 0.0
+        if residual.size < 2:
+            return 0.0, 0.0
+        worst = _window_ptp(cycles, residual, window_frames * FRAME_CYCLES * self.bus.n)
+        step = float(np.abs(np.diff(residual)).max())
         return worst / UI, step / UI

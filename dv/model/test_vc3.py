@@ -493,7 +493,7 @@ def test_ingress_offers_keep_the_rule(name, ppm, n, group):
     assert expected - 1 <= len(records) <= expected + 22
 
     # each of these breaks the rule once
-    late = [records[0], (records[1][0] + bus.rotation, records[1][1])] + records[2:40]
+    late = [records[0], (records[1][0] + 2 * bus.rotation, records[1][1])] + records[2:40]
     assert [f[0] for f in ingress_faults(late, data, source, start, timebase, bus, group)] == [1, 2]
     early = [(records[0][0] - 2 * bus.rotation, records[0][1])] + records[1:40]
     assert [f[1] for f in ingress_faults(early, data, source, start, timebase, bus, group)] == [
@@ -507,7 +507,7 @@ def test_ingress_offers_keep_the_rule(name, ppm, n, group):
         "not a visit of the group")
 
 
-def _ideal_egress(sink, egress, bits, rate, first_cycle, length, lead=2048):
+def _ideal_egress(sink, egress, bits, rate, first_cycle, length, lead=3000):
     """Bytes of bits leave at the source's own clock, the first one lead sixteenths after first_cycle."""
     data = np.packbits(bits[:bits.size // 8 * 8])
     anchor = float(sink.timebase.time(first_cycle)) + lead

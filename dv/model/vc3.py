@@ -3,7 +3,9 @@ from fractions import Fraction
 import numpy as np
 
 from .e1 import TTB_WRAP, UI, IngressE1
-from .sdh import ROWS, VC4_COLS, Au4Interpreter, bip8, crc7, popcount8, trace_frame
+from .sdh import (
+    ROWS, VC4_COLS, Au4Interpreter, bip8, ndf_enabled, ndf_normal, pointer_fields, popcount8, trace_frame,
+)
 from .stm import Assembler, PointerPlacer, StmBuilder, StmParser, Vc4Source
 from .vc12 import tpos_triple
 
@@ -342,8 +344,7 @@ class TraceMonitor:
     A 16-byte trace starts at the byte with its MSB set, and a 64-byte trace ends at an LF after a CR.
     Judging starts with the first byte 0 so placed, and a period cut short by a mark counts as a mismatch.
     TIM is declared after TIM_PERIODS periods in a row with a mismatch and cleared after as many clean
-    ones. A period is accepted after TRACE_REPEAT equal periods in a row, a 16-byte one only with a good
-    CRC-7.
+    ones. A trace is accepted after TRACE_REPEAT equal whole periods in a row, whatever its CRC-7.
     """
 
     def __init__(self, expected, tim_en=True):
@@ -413,8 +414,7 @@ class TraceMonitor:
         else:
             self.run = 0
 
-        usable = len(period) == self.length and (self.length != 16 or crc7(period) == period[0] & 0x7F)
-        if not usable:
+        if len(period) != self.length:
             self.last_period = None
             self.repeats = 0
             return
@@ -427,8 +427,8 @@ class TraceMonitor:
 class Vc3Monitor:
     """B3, C2, G1 and J1 of the VC-3s of one path, fed with whole VC-3s in order.
 
-    The first VC-3 after a restart is not checked for B3. A restart after a defect also clears the trace,
-    label and RDI detectors.
+    The first VC-3 after a restart is not checked for B3. The trace, label and RDI detectors keep their
+    accepted values through a restart.
     """
 
     def __init__(self, expected_c2=C2_ASYNC_C3, expected_j1=None, tim_en=True):
@@ -442,12 +442,8 @@ class Vc3Monitor:
         self.rdi_filter = Persistence(0)
         self.trace = TraceMonitor(expected_j1 if expected_j1 is not None else trace_frame("CPD VC3"), tim_en)
 
-    def restart(self, detectors=False):
+    def restart(self):
         self.last_bip = None
-        if detectors:
-            self.c2_filter.reset()
-            self.rdi_filter.reset()
-            self.trace.reset()
 
     def vc3(self, vc3):
         vc3 = np.asarray(vc3, np.uint8).reshape(-1)
@@ -485,6 +481,19 @@ class Vc3Monitor:
 
     def b3_total(self):
         return sum(e for e in self.b3_errors if e)
+
+
+def b3_blocks(counts, exc_thr, deg_thr, block=128):
+    """(excessive, degraded) at the end of each whole block of frames, from B3 errors per frame.
+
+    counts[f] holds the errors of transmit frame f, the first block starting at frame 0. The sum of a
+    block saturates at 255, and a threshold of 0 disables its defect.
+    """
+    levels = []
+    for start in range(0, len(counts) - block + 1, block):
+        total = min(255, sum(counts[start:start + block]))
+        levels.append((exc_thr != 0 and total >= exc_thr, deg_thr != 0 and total >= deg_thr))
+    return levels
 
 
 def _tu3_positions():
@@ -529,10 +538,30 @@ class Tu3Placer(PointerPlacer):
 
 
 class Tu3Interpreter(Au4Interpreter):
-    """TU-3 pointer interpreter: the AU-4 states and rules over offsets 0 to 764."""
+    """TU-3 pointer interpreter: the AU-4 states and rules over offsets 0 to 764.
+
+    Once armed, as after a change of the copy's source, the next word with an enabled or normal NDF and a
+    value in range is taken at once from any state, and any other word disarms.
+    """
 
     def __init__(self):
         super().__init__(offsets=TU3_OFFSETS)
+        self.armed = False
+
+    def arm(self):
+        self.armed = True
+
+    def frame(self, h1, h2):
+        if not self.armed:
+            return super().frame(h1, h2)
+        self.armed = False
+        ndf, _, word = pointer_fields(h1, h2)
+        if (ndf_enabled(ndf) or ndf_normal(ndf)) and word < self.offsets and (h1, h2) != (0xFF, 0xFF):
+            self.state = "NORM"
+            self.offset = word
+            self.ais_count = self.conc_count = self.candidate_count = self.run = 0
+            return "ndf"
+        return super().frame(h1, h2)
 
 
 class Tu3Receiver:
@@ -568,7 +597,7 @@ class Tu3Receiver:
         self.states.append(self.interp.state)
         if self.interp.state != "NORM":
             self.assembler.reset()
-            self.monitor.restart(detectors=True)
+            self.monitor.restart()
         else:
             # a new pointer drops the VC-3 in progress, whose last bytes may already be the new container's
             if event in ("ndf", "new"):
@@ -591,6 +620,15 @@ class Tu3Receiver:
             self.arrivals.append(self.frames)
             if self.parser is not None:
                 self.parser.c3(vc3.reshape(ROWS, VC3_COLS)[:, 1:].reshape(-1))
+
+    def defects(self):
+        """Defects as reported, path defects only in NORM."""
+        state = self.interp.state
+        norm = state == "NORM" and not self.interp.armed
+        monitor = self.monitor
+        return {"ais": state == "AIS" or self.interp.armed, "lop": state == "LOP" and not self.interp.armed,
+                "uneq": norm and monitor.uneq, "plm": norm and monitor.plm, "tim": norm and monitor.tim,
+                "rdi": norm and monitor.rdi}
 
     def bits_since(self, frame):
         """Tributary bits of the VC-3s completed at or after TUG-3 frame number frame."""

@@ -68,6 +68,11 @@ class GroupBus:
     def rotation_of(self, cycle):
         return (np.asarray(cycle) - self.slot_origin) // self.rotation
 
+    def pass_start(self, group, cycle):
+        """First visit of the group's first pass that begins at cycle or later."""
+        head = self.slot_origin + GROUP_SLOTS * group
+        return cycle + (head - cycle) % self.rotation
+
 
 class GroupIngress:
     """Bytes of one E3 or DS3 offered on its group's visits, each stamped with the instant of its first bit.
@@ -151,8 +156,8 @@ def ingress_faults(records, data, source, start, timebase, bus, group):
         arrived = timebase.first_cycle_at(first_bit + byte_time)
         if cycle < arrived:
             faults.append((index, "offered before its last bit arrived"))
-        elif cycle >= arrived + bus.rotation:
-            faults.append((index, "offered later than the next rotation"))
+        elif cycle > bus.pass_start(group, arrived) + GROUP_SLOTS - 1:
+            faults.append((index, "offered after the first pass that begins after its last bit"))
     return faults
 
 
@@ -160,7 +165,7 @@ class GroupEgress:
     """Issues a byte stream at the group's visits by the egress rule, from a stamp per byte.
 
     At a visit, the next byte goes out when its stamp is less than GROUP_EGRESS_LEAD ahead of the time
-    base at the group's first visit of the rotation, at most 21 a rotation.
+    base at the first visit of the pass, at most 21 a pass.
     """
 
     def __init__(self, timebase, bus, group):
@@ -254,8 +259,10 @@ class GroupSink:
         first = np.searchsorted(rotations, rotations, side="left")
         flag(np.arange(cycles.size) - first >= GROUP_SLOTS, "more than 21 bytes in a rotation")
         heads = self.bus.slot_origin + rotations * self.bus.rotation + GROUP_SLOTS * self.group
-        flag((stamps - self.timebase.value(heads)) % TTB_WRAP >= GROUP_EGRESS_LEAD,
-             "stamp not within the lead of the rotation's first visit")
+        ahead = (stamps - self.timebase.value(heads)) % TTB_WRAP
+        advance = self.timebase.value(heads) - self.timebase.value(heads - self.bus.rotation)
+        flag(ahead >= GROUP_EGRESS_LEAD, "stamp not within the lead of the pass's first visit")
+        flag(ahead < GROUP_EGRESS_LEAD - advance % TTB_WRAP, "issued a pass early")
         steps = np.diff(stamps) % TTB_WRAP
         flag(np.concatenate([[False], (steps == 0) | (steps >= GROUP_EGRESS_LEAD)]), "stamp not after the previous one")
         return sorted(faults.items())

@@ -37,6 +37,10 @@ class GroupTimeBase:
     def value(self, cycle):
         return (self.units(cycle) // GTB_MOD) % TTB_WRAP
 
+    def value_of(self, cycle):
+        """value() of one integer cycle, without numpy."""
+        return (cycle - self.origin) * self.step // GTB_MOD % TTB_WRAP
+
     def accumulator(self, cycle):
         return self.units(cycle) % GTB_MOD
 

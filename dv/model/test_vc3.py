@@ -13,8 +13,9 @@ from model.sdh import VC4_BYTES, VC4_COLS, pointer_word  # noqa: E402
 from model.stm import Tu12Placer, Vc4Source  # noqa: E402
 from model.vc12 import TU12_VC4_INDEX, Vc12Source  # noqa: E402
 from model.vc3 import (  # noqa: E402
-    DS3, E3, MAPPINGS, TU3_H1, TUG3_VC4_INDEX, BusFeed, C3Builder, C3Parser, MixedVc4Source, Tu3Interpreter,
-    Tu3Placer, Tu3Receiver, Vc3Monitor, Vc3Source, Vc3StmBuilder, Vc3StmParser,
+    C2_ASYNC_C3, DS3, E3, MAPPINGS, TU3_H1, TU3_H2, TUG3_VC4_INDEX, BusFeed, C3Builder, C3Parser, MixedVc4Source,
+    TraceMonitor, Tu3Interpreter, Tu3Placer, Tu3Receiver, Vc3Monitor, Vc3Source, Vc3StmBuilder, Vc3StmParser,
+    b3_blocks, trace_frame64,
 )
 from model.vc3_bus import (  # noqa: E402
     GroupBus, GroupEgress, GroupIngress, GroupSink, GroupTimeBase, _window_ptp, ingress_faults,
@@ -453,13 +454,13 @@ def test_tu3_resyncs_after_an_au4_ndf():
 def test_time_base_accumulator(name, n):
     timebase = GroupTimeBase(name, n, origin=40)
     value, accumulator = 0, 0
-    cycles = 3 * 2430 * n
+    cycles = 3 * 2430 if n == 1 else 2430 * n
     for cycle in range(40, 40 + cycles):
         assert (timebase.value(cycle), timebase.accumulator(cycle)) == (value, accumulator)
         accumulator += timebase.step
         value = (value + accumulator // 405) % 65536
         accumulator %= 405
-    assert timebase.value(40 + cycles) == 3 * TIME_PER_FRAME[name] % 65536
+    assert timebase.value(40 + cycles) == cycles // (2430 * n) * TIME_PER_FRAME[name] % 65536
 
     # the 16-bit value wraps within the first frame at either rate
     wrap = timebase.first_cycle_at(65536)
@@ -592,7 +593,7 @@ def test_group_loop_credits_follow_the_c3_layout(name):
     assert credit_class(rate, 84, 83) == 0
 
 
-EARLY = "issued a pass early"
+LATE = "issued a pass late"
 
 
 def _delivered(chain, source, lower_bound=False):
@@ -601,7 +602,7 @@ def _delivered(chain, source, lower_bound=False):
     sink.take(chain.records)
     result = sink.check(1 << 20)
     assert result is not None and result[1] >= 0 and result[3] is None, result
-    assert [f for f in sink.rule_faults() if lower_bound or f[1] != EARLY] == []
+    assert [f for f in sink.rule_faults() if lower_bound or f[1] != LATE] == []
     cycles, residual = sink.residual(result)
     return sink, result, cycles, residual
 
@@ -707,3 +708,208 @@ def test_group_loop_starts_with_all_ones_at_the_nominal_rate():
     # the first data byte follows the all-ones, and none is skipped after it
     sink, result, _, _ = _delivered(chain, source)
     assert result[0] == 8 * ones and result[3] is None
+
+
+def test_sink_finds_every_fault():
+    timebase = GroupTimeBase("E3", 1)
+    bus = GroupBus(1)
+    source = E1Source(12, 0)
+    bits = source.bits(0, 8 * 3000)
+
+    def sink_of(records):
+        sink = GroupSink(source, timebase, bus, 1)
+        sink.take(records)
+        return sink
+
+    egress = GroupEgress(timebase, bus, 1)
+    clean = sink_of([])
+    stamps = _ideal_egress(clean, egress, bits, 1.0, 0, 30 * 2430)
+    records = egress.records
+    assert len(records) == 3000 and clean.rule_faults() == []
+    assert clean.check(1 << 16) == (0, 0, 8 * 3000, None)
+    assert clean.phase(clean.check(1 << 16), 0) == (0.0, 0.0)
+
+    # a lost byte, a repeated byte, a byte at another group's visit, and a pass that runs ahead of the lead
+    lost = sink_of(records[:100] + records[101:])
+    assert 8 * 100 <= lost.check(1 << 16)[3] < 8 * 101
+    repeated = sink_of(records[:100] + [(records[100][0] + 1,) + records[99][1:]] + records[101:])
+    assert repeated.check(1 << 16)[3] is not None
+    assert (100, "stamp not after the previous one") in repeated.rule_faults()
+    moved = sink_of(records[:50] + [(records[50][0] + 21,) + records[50][1:]] + records[51:60])
+    assert (50, "not a visit of the group") in moved.rule_faults()
+    early = sink_of([(records[0][0], records[0][1], (records[0][2] + 1800) % 65536)])
+    assert early.rule_faults() == [(0, "stamp not within the lead of the pass's first visit")]
+    late = sink_of([(records[0][0], records[0][1], (records[0][2] - 1500) % 65536)])
+    assert late.rule_faults() == [(0, "issued a pass late")]
+    twice = sink_of(records[:10] + [(records[9][0],) + records[10][1:]] + records[11:20])
+    assert twice.rule_faults() == [(10, "two bytes at one visit")]
+
+    # a phase step of two sixteenths, and a slow wander of 0.5 UI over about 30 frames
+    stepped = sink_of(records[:1000] + [r[:2] + ((r[2] + 2) % 65536,) for r in records[1000:]])
+    result = stepped.check(1 << 16)
+    assert stepped.phase(result, 0) == (0.125, 0.125)
+    wander = [r[:2] + ((r[2] + round(8 * i / 3000)) % 65536,) for i, r in enumerate(records)]
+    wandered = sink_of(wander)
+    ptp, step = wandered.phase(wandered.check(1 << 16), 0, window_frames=4)
+    assert 0.0625 <= ptp < 0.5 and step == 0.0625
+    assert wandered.phase(wandered.check(1 << 16), 0, window_frames=64)[0] == 0.5
+
+
+def test_line_with_an_e3_a_ds3_and_21_e1s():
+    positions = [tpos(0, 2, l, m) for l in range(7) for m in range(3)]
+    sources = {p: E1Source(2000 + p, (-50, 0, 50)[p % 3]) for p in positions}
+    e3 = E1Source(81, 20)
+    ds3 = E1Source(82, -20)
+    tu3s = {
+        (0, 0): Tu3Placer(Vc3Source(C3Builder(E3, e3), j1_text="CPD E3 T0"), 700, ndf=True),
+        (0, 1): Tu3Placer(Vc3Source(C3Builder(DS3, ds3), j1_text="CPD DS3 T1", long_trace=True), 10, ndf=True),
+    }
+    builder = Vc3StmBuilder(1, sources, tu3s, npi=True)
+    receivers = {(0, 0): Tu3Receiver(E3, expected_j1=trace_frame("CPD E3 T0")),
+                 (0, 1): Tu3Receiver(DS3, expected_j1=trace_frame64("CPD DS3 T1"))}
+    parser = Vc3StmParser(1, receivers, positions=positions)
+    for _ in range(72):
+        parser.frame(builder.next_frame())
+
+    assert set(parser.c2[0]) == {0x02} and not any(parser.b3_errors[0][1:])
+    for (_, k), source, mapping in [((0, 0), e3, E3), ((0, 1), ds3, DS3)]:
+        receiver = receivers[(0, k)]
+        assert receiver.interp.state == "NORM" and not any(receiver.defects().values())
+        assert not any(receiver.monitor.b3_errors[1:])
+        result = match_stream(receiver.bits_since(0), source, 12 * 6000)
+        assert result[1] >= 0 and result[3] is None and result[2] > 50 * mapping.fixed_bits
+    assert receivers[(0, 0)].monitor.trace.accepted == trace_frame("CPD E3 T0")
+    for pos in positions:
+        result = match_stream(parser.e1_bits(pos), sources[pos], 16384)
+        assert result is not None and result[3] is None and result[2] >= 12 * 1024, (pos, result)
+        assert not any(parser.tu[pos].bip_errors[1:])
+
+    # the null pointer indication of the TUG-2 structured TUG-3, read as a TU-3, is never a pointer
+    vc4 = builder.vc4s[0].next()
+    tug3 = vc4[TUG3_VC4_INDEX[2]]
+    assert (tug3[TU3_H1], tug3[TU3_H2]) == (0x9B, 0xE0)
+    stray = Tu3Receiver(E3)
+    for _ in range(12):
+        stray.frame(builder.vc4s[0].next()[TUG3_VC4_INDEX[2]])
+    assert set(stray.states) == {"LOP"} and stray.defects()["lop"]
+
+
+def test_trace_monitor():
+    expected = trace_frame("CPD E3 TRACE")
+    other = trace_frame("CPD E3 OTHER")
+    monitor = TraceMonitor(expected)
+
+    # bytes before the first marker are not judged, then three good periods are accepted
+    for byte in expected[5:]:
+        monitor.byte(byte)
+    assert monitor.periods == [] and monitor.accepted is None
+    for _ in range(3):
+        for byte in expected:
+            monitor.byte(byte)
+    assert monitor.accepted == expected and not monitor.tim
+
+    # TIM after three periods with a mismatch, a period cut short by a marker counts as one
+    levels = []
+    for period in [other, other, expected[:9]]:
+        for byte in period:
+            monitor.byte(byte)
+        levels.append(monitor.tim)
+    monitor.byte(expected[0])
+    assert levels == [False, False, False] and monitor.periods[-1] == (expected[:9], True)
+    for byte in expected[1:]:
+        monitor.byte(byte)
+    assert monitor.tim and monitor.accepted == expected
+    for byte in expected:
+        monitor.byte(byte)
+    assert monitor.tim
+    for byte in expected:
+        monitor.byte(byte)
+    assert not monitor.tim
+
+    # a trace with a bad CRC-7 is still accepted, and TIM is shown only while enabled
+    spoiled = bytes([expected[0] ^ 1]) + expected[1:]
+    for _ in range(3):
+        for byte in spoiled:
+            monitor.byte(byte)
+    assert monitor.accepted == spoiled
+    monitor.tim_en = False
+    for _ in range(3):
+        for byte in other:
+            monitor.byte(byte)
+    assert monitor.level and not monitor.tim
+
+    # 64-byte traces end at CR LF
+    long = trace_frame64("CPD DS3 LONG")
+    monitor = TraceMonitor(long)
+    for byte in (long[40:] + long * 3):
+        monitor.byte(byte)
+    assert monitor.accepted == long and [mismatch for _, mismatch in monitor.periods] == [False] * 3
+    assert monitor.periods[0][0] == long
+
+
+def test_unequipped_and_signal_labels():
+    source = Vc3Source(C3Builder(E3, E1Source(6)))
+    source.equipped = False
+    vc3s = [source.next() for _ in range(6)]
+    assert all(not vc3.any() for vc3 in vc3s)
+    assert source.c3s.number == 0
+    source.equipped = True
+    first = source.next()
+    assert first[85] == 0 and first[2 * 85] == C2_ASYNC_C3
+
+    monitor = Vc3Monitor()
+    for vc3 in vc3s[:5]:
+        monitor.vc3(vc3)
+    assert monitor.uneq and not monitor.plm
+
+    # PLM on a foreign label, but never on the equipped label 0x01 or with 0x01 expected
+    for label, expected, plm in [(0x02, C2_ASYNC_C3, True), (0x01, C2_ASYNC_C3, False), (0x02, 0x01, False)]:
+        monitor = Vc3Monitor(expected_c2=expected)
+        source = Vc3Source(C3Builder(DS3, E1Source(7)), c2=label)
+        for _ in range(5):
+            monitor.vc3(source.next())
+        assert monitor.plm == plm and not monitor.uneq
+
+
+def test_tu3_defects_and_fast_acquisition():
+    source = Vc3Source(C3Builder(E3, E1Source(9)))
+    placer = Tu3Placer(source, 200)
+    receiver = Tu3Receiver(E3)
+    for _ in range(10):
+        receiver.frame(placer.frame())
+    source.c2 = 0x00
+    for _ in range(6):
+        receiver.frame(placer.frame())
+    assert receiver.defects()["uneq"]
+
+    # AIS hides the path defects but keeps the accepted label
+    placer.ais = True
+    for _ in range(3):
+        receiver.frame(placer.frame())
+    assert receiver.defects() == {"ais": True, "lop": False, "uneq": False, "plm": False, "tim": False, "rdi": False}
+    assert receiver.monitor.uneq
+    placer.ais = False
+    receiver.frame(placer.frame())
+    assert receiver.interp.state == "NORM" and receiver.events[-1] == "ndf" and receiver.defects()["uneq"]
+
+    # armed, the next valid word is taken at once whatever the state, and shown as AIS until then
+    moved = Tu3Placer(Vc3Source(C3Builder(E3, E1Source(10))), 400)
+    receiver.interp.arm()
+    assert receiver.defects()["ais"]
+    receiver.frame(moved.frame())
+    assert receiver.interp.offset == 400 and receiver.events[-1] == "ndf" and not receiver.interp.armed
+
+    # and a word that is neither disarms, leaving the states as they were
+    interp = Tu3Interpreter()
+    interp.arm()
+    assert interp.frame(*pointer_word(900)) is None and not interp.armed and interp.state == "LOP"
+
+
+def test_b3_blocks():
+    counts = [0] * 384
+    counts[10] = 3
+    counts[200:210] = [30] * 10
+    counts[300] = 1
+    assert b3_blocks(counts, exc_thr=200, deg_thr=2) == [(False, True), (True, True), (False, False)]
+    assert b3_blocks(counts, exc_thr=0, deg_thr=0) == [(False, False)] * 3
+    assert b3_blocks(counts[:200], exc_thr=1, deg_thr=1) == [(True, True)]

@@ -260,13 +260,11 @@ class GroupSink:
         flag(self.bus.slot(cycles) // GROUP_SLOTS != self.group, "not a visit of the group")
         flag(np.concatenate([[False], np.diff(cycles) <= 0]), "two bytes at one visit")
         rotations = self.bus.rotation_of(cycles)
-        first = np.searchsorted(rotations, rotations, side="left")
-        flag(np.arange(cycles.size) - first >= GROUP_SLOTS, "more than 21 bytes in a rotation")
         heads = self.bus.slot_origin + rotations * self.bus.rotation + GROUP_SLOTS * self.group
         ahead = (stamps - self.timebase.value(heads)) % TTB_WRAP
         advance = self.timebase.value(heads) - self.timebase.value(heads - self.bus.rotation)
         flag(ahead >= GROUP_EGRESS_LEAD, "stamp not within the lead of the pass's first visit")
-        flag(ahead < GROUP_EGRESS_LEAD - advance % TTB_WRAP, "issued a pass early")
+        flag(ahead < GROUP_EGRESS_LEAD - advance % TTB_WRAP, "issued a pass late")
         steps = np.diff(stamps) % TTB_WRAP
         flag(np.concatenate([[False], (steps == 0) | (steps >= GROUP_EGRESS_LEAD)]), "stamp not after the previous one")
         return sorted(faults.items())

@@ -913,3 +913,20 @@ def test_b3_blocks():
     assert b3_blocks(counts, exc_thr=200, deg_thr=2) == [(False, True), (True, True), (False, False)]
     assert b3_blocks(counts, exc_thr=0, deg_thr=0) == [(False, False)] * 3
     assert b3_blocks(counts[:200], exc_thr=1, deg_thr=1) == [(True, True)]
+
+
+def test_add_side_tu3_bytes():
+    # the fixed pointer 595 with NDF in the first frame, an unequipped VC-3 zero but for its B3
+    source = Vc3Source(C3Builder(DS3, E1Source(13)), j1_text="CPD ADD")
+    source.equipped = False
+    placer = Tu3Placer(source, ndf=True)
+    frames = [placer.frame().reshape(9, 86) for _ in range(4)]
+    assert [(int(f[0, 0]), int(f[1, 0]), int(f[2, 0])) for f in frames] == [(0x9A, 0x53, 0)] + [(0x6A, 0x53, 0)] * 3
+    assert all(not f[3:, 0].any() and not f[:, 1:].any() for f in frames)
+
+    source.equipped = True
+    vc3s = [placer.frame().reshape(9, 86)[:, 1:] for _ in range(18)][2:]
+    assert all(v[1, 0] == np.bitwise_xor.reduce(u.reshape(-1)) for u, v in zip(vc3s, vc3s[1:]))
+    assert [int(v[2, 0]) for v in vc3s] == [C2_ASYNC_C3] * 16
+    j1 = bytes(int(v[0, 0]) for v in vc3s)
+    assert j1 in trace_frame("CPD ADD") * 2

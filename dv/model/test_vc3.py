@@ -593,16 +593,13 @@ def test_group_loop_credits_follow_the_c3_layout(name):
     assert credit_class(rate, 84, 83) == 0
 
 
-LATE = "issued a pass late"
-
-
-def _delivered(chain, source, lower_bound=False):
+def _delivered(chain, source):
     """Sink of a drop chain's egress: bits once and in order, the egress rule kept, and the output phase."""
     sink = GroupSink(source, chain.timebase, chain.bus, chain.group)
     sink.take(chain.records)
     result = sink.check(1 << 20)
     assert result is not None and result[1] >= 0 and result[3] is None, result
-    assert [f for f in sink.rule_faults() if lower_bound or f[1] != LATE] == []
+    assert sink.rule_faults() == []
     cycles, residual = sink.residual(result)
     return sink, result, cycles, residual
 
@@ -688,13 +685,11 @@ def test_group_loop_absorbs_one_adjustment(name, event, pointer, cls):
     assert (shift > 0) == event.endswith("inc")
 
 
-@pytest.mark.xfail(strict=True, reason="a leak step moves T back a sixteenth after the issue test of a pass, so the "
-                   "next pass can issue one sixteenth below the interface's lower bound 4,096 - R")
 def test_group_loop_keeps_the_lower_bound_of_the_egress_rule():
     source = E1Source(7, 0)
     chain = C3DropChain("DS3", source, pointer=300, cfg=DesyncConfig(leak_rate=0))
     chain.run(190, {110: lambda c: c.script_au4("dec")})
-    _delivered(chain, source, lower_bound=True)
+    _delivered(chain, source)
 
 
 def test_group_loop_starts_with_all_ones_at_the_nominal_rate():

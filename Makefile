@@ -42,6 +42,10 @@ elab:
 	@set -e; mkdir -p build/elab; for b in $(BUILDS); do \
 	  echo "yosys elab: $$b"; \
 	  yosys -q -l build/elab/$$b.log -c syn/elab.tcl -- $$b || { tail -30 build/elab/$$b.log; exit 1; }; \
+	  for u in $(VC3_UNITS); do \
+	    echo "yosys elab: $$b $$u"; \
+	    yosys -q -l build/elab/$$b-$$u.log -c syn/elab.tcl -- $$b $$u || { tail -30 build/elab/$$b-$$u.log; exit 1; }; \
+	  done; \
 	done
 
 # cases marked release take about an hour of CPU together, so CI leaves them to make test-release

@@ -1,20 +1,26 @@
-# elaborate one build and fail on latches, loops, undriven or multiply driven nets
+# elaborate one build, or one unit of the E3 and DS3 list, and fail on latches, loops, undriven or multiply
+# driven nets
 set build [lindex $argv 0]
 if {$build eq "large"} { set n 16 } else { set n 1 }
+set top [expr {[llength $argv] > 1 ? [lindex $argv 1] : "cpd_top"}]
+set lists [list "rtl/cpd_${build}.f"]
+if {$top ne "cpd_top"} { lappend lists "rtl/cpd_vc3.f" }
 
 set files {}
-set fh [open "rtl/cpd_${build}.f" r]
-foreach line [split [read $fh] "\n"] {
-  set line [string trim $line]
-  if {$line eq "" || [string match "+*" $line] || [string match "-*" $line] || [string match "//*" $line]} {
-    continue
+foreach list $lists {
+  set fh [open $list r]
+  foreach line [split [read $fh] "\n"] {
+    set line [string trim $line]
+    if {$line eq "" || [string match "+*" $line] || [string match "-*" $line] || [string match "//*" $line]} {
+      continue
+    }
+    lappend files $line
   }
-  lappend files $line
+  close $fh
 }
-close $fh
 
-yosys read_slang -D SYNTHESIS -D CPD_N=$n --top cpd_top {*}$files
-yosys hierarchy -check -top cpd_top
+yosys read_slang -D SYNTHESIS -D CPD_N=$n --top $top {*}$files
+yosys hierarchy -check -top $top
 yosys proc
 yosys flatten
 yosys opt_clean

@@ -644,7 +644,8 @@ async def c3_equip(dut):
 
 def _run(testcase):
     import cpd_sim
-    sources = cpd_sim.rtl_files("mapper/cpd_mapper_group.sv", "mapper/cpd_mapper_c3.sv") + \
+    sources = cpd_sim.rtl_files("mapper/cpd_mapper_group.sv", "mapper/cpd_mapper_c3_poh.sv",
+                                   "mapper/cpd_mapper_c3.sv") + \
         [Path(__file__).resolve().parent / "cpd_mapper_c3_tb.sv"]
     cpd_sim.run("cpd_mapper_c3_tb", sources, "test_mapper_c3", f"mapper_c3_{testcase}", n=1, seed=3,
                 testcase=testcase, test_dir=Path(__file__).resolve().parent, public=[])

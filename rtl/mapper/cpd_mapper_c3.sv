@@ -45,10 +45,6 @@ module cpd_mapper_c3
   localparam int unsigned FILL_W = WCNT_W + 7;
   localparam int unsigned DELTA_W = 12;
 
-  // fixed TU-3 pointer, J1 in row 0 next to the pointer column
-  localparam logic [TU3_PTR_W-1:0] TU_PTR = TU3_PTR_W'(TU3_ALIGNED_PTR);
-  localparam logic [1:0] TU3_SS = 2'b10;
-
   // store centre at the decision, in bits and in sixteenths of a UI
   localparam int unsigned CENTRE_BITS = 288;
   localparam int unsigned CENTRE16 = CENTRE_BITS * 16;
@@ -61,15 +57,7 @@ module cpd_mapper_c3
 
   typedef enum logic [4:0] {
     K_NONE,
-    K_H1,
-    K_H2,
-    K_H3,
-    K_STUFF,
-    K_J1,
-    K_B3,
-    K_C2,
-    K_G1,
-    K_POH_ZERO,
+    K_OH,
     K_R,
     K_I,
     K_X,
@@ -110,18 +98,12 @@ module cpd_mapper_c3
     logic       rdi;
   } c3_ctx_t;
 
-  // per-TUG-3 builder state
+  // per-TUG-3 read side
   typedef struct packed {
-    logic            tu3;
-    logic            used;
-    group_t          group;
-    logic            ds3;
     logic [RD_W-1:0] rd;
     logic [1:0]      sdata;
     logic            ais;
     logic            starved;
-    byte_t           b3_acc;
-    byte_t           b3_prev;
   } c3_state_t;
 
   typedef struct packed {
@@ -310,26 +292,7 @@ module cpd_mapper_c3
     s2_ctx.rei   = g1_rei_i[s2.t];
     s2_ctx.rdi   = g1_rdi_i[s2.t];
     s2_ctx.kind  = K_NONE;
-    if (s2.tug) begin
-      if (s2.j == 7'd0) begin
-        case (s2.row)
-          4'd0:    s2_ctx.kind = K_H1;
-          4'd1:    s2_ctx.kind = K_H2;
-          4'd2:    s2_ctx.kind = K_H3;
-          default: s2_ctx.kind = K_STUFF;
-        endcase
-      end else if (s2.j == 7'd1) begin
-        case (s2.row)
-          4'd0:    s2_ctx.kind = K_J1;
-          4'd1:    s2_ctx.kind = K_B3;
-          4'd2:    s2_ctx.kind = K_C2;
-          4'd3:    s2_ctx.kind = K_G1;
-          default: s2_ctx.kind = K_POH_ZERO;
-        endcase
-      end else begin
-        s2_ctx.kind = s2_c3_kind;
-      end
-    end
+    if (s2.tug) s2_ctx.kind = (s2.j < 7'd2) ? K_OH : s2_c3_kind;
     // every row opens a DS3 subframe and every third row an E3 one, each with an R byte
     s2_ctx.decide  = s2.tug && (s2.j == 7'd2) && (s2_ctx.ds3 || s2_first_row);
     s2_ctx.nominal = s2_ctx.ds3 ? {1'b0, s2_last_row} : 2'b01;
@@ -373,7 +336,7 @@ module cpd_mapper_c3
   assign grp_rd_en_o    = s4.eq && s4_c3;
   assign grp_rd_group_o = s4.group;
   assign grp_rd_byte_o  = s4_rd_now[RD_W-1:3];
-  assign j1_rd_en_o     = s4.eq && (s4.kind == K_J1);
+  assign j1_rd_en_o     = s4.eq && (s4.p.j == 7'd1) && (s4.p.row == '0);
   assign j1_rd_group_o  = s4.group;
   assign j1_rd_pos_o    = s4.p.trace & (cfg_len64_q ? 6'd63 : 6'd15);
 
@@ -469,8 +432,9 @@ module cpd_mapper_c3
   logic                   s6_less;
   logic      [       1:0] s6_decision;
   logic      [       3:0] s6_count;
-  logic                   s6_new_path;
-  logic                   s6_appear;
+  logic                   s6_oh;
+  byte_t                  s6_oh_data;
+  logic                   s6_path_start;
   logic                   s6_slip;
   logic                   s6_skip;
   byte_t                  s6_data;
@@ -481,8 +445,28 @@ module cpd_mapper_c3
   assign s6_less = s6_err[FILL_W-1] && (s6_err < (FILL_W'(0) - FILL_W'(BAND16)));
   assign s6_decision = s6.ds3 ? {1'b0, !s6_err[FILL_W-1]} : {s6_more, !s6_less};
   assign s6_count = kind_count(s6.kind, s6_st.sdata);
-  assign s6_new_path = s6.eq && (!s6_st.used || (s6_st.group != s6.group) || (s6_st.ds3 != s6.ds3));
-  assign s6_appear = s6.tu3 && !s6_st.tu3;
+
+  cpd_mapper_c3_poh #(
+      .TUG3_COL_W(TUG3_COL_W)
+  ) u_poh (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .tug_i       (s6.p.tug),
+      .tug3_i      (s6.p.t),
+      .row_i       (s6.p.row),
+      .col_i       (s6.p.j),
+      .tu3_i       (s6.tu3),
+      .eq_i        (s6.eq),
+      .group_i     (s6.group),
+      .ds3_i       (s6.ds3),
+      .trace_i     (s6_j1),
+      .rei_i       (s6.rei),
+      .rdi_i       (s6.rdi),
+      .data_i      (s6_data),
+      .oh_o        (s6_oh),
+      .oh_data_o   (s6_oh_data),
+      .path_start_o(s6_path_start)
+  );
 
   always_comb begin
     s6_next = s6_st;
@@ -490,24 +474,11 @@ module cpd_mapper_c3
     s6_slip = 1'b0;
     s6_skip = 1'b0;
 
+    if (s6_path_start) s6_next.ais = 1'b1;
+
     case (s6.kind)
-      K_H1: begin
-        s6_data       = {(s6_new_path || s6_appear) ? NDF_ENABLE : NDF_NORMAL, TU3_SS, TU_PTR[9:8]};
-        s6_next.tu3   = s6.tu3;
-        s6_next.used  = s6.eq;
-        s6_next.group = s6.group;
-        s6_next.ds3   = s6.ds3;
-        if (s6_new_path) s6_next.ais = 1'b1;
-      end
-      K_H2: s6_data = TU_PTR[7:0];
-      K_H3: s6_data = 8'h00;
-      K_STUFF: s6_data = FIXED_STUFF;
-      K_J1: s6_data = s6.eq ? s6_j1 : 8'h00;
-      K_B3: s6_data = s6_st.b3_prev;
-      K_C2: s6_data = s6.eq ? C2_ASYNC_C3 : C2_UNEQ;
-      K_G1: s6_data = s6.eq ? {s6.rei, s6.rdi, 3'b000} : 8'h00;
-      K_POH_ZERO: s6_data = 8'h00;
       K_NONE: s6_data = 8'h00;
+      K_OH:   s6_data = s6_oh_data;
       default: begin
         if (s6.eq) begin
           if (s6.decide) begin
@@ -548,16 +519,6 @@ module cpd_mapper_c3
         end
       end
     endcase
-
-    if (!s6.tu3) begin
-      s6_next.b3_prev = '0;
-      s6_next.b3_acc  = '0;
-    end else if (s6.kind == K_J1) begin
-      s6_next.b3_prev = s6_st.b3_acc;
-      s6_next.b3_acc  = s6_data;
-    end else if (s6.kind >= K_J1) begin
-      s6_next.b3_acc = s6_st.b3_acc ^ s6_data;
-    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -628,6 +589,9 @@ module cpd_mapper_c3
 
   cpd_c3_decide_no_data :
   assert property (@(posedge clk) disable iff (!rst_n) s6.decide |-> (s6.kind == K_R));
+
+  cpd_c3_overhead_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) s6.p.tug |-> (s6_oh == (s6.kind == K_OH)));
 
   cpd_c3_slip_on_read :
   assert property (@(posedge clk) disable iff (!rst_n) s6_slip |-> (s6.eq && (s6_count != '0)));

@@ -47,14 +47,15 @@ module cpd_mapper_c3_tb
       .gtb_ds3_o(gtb_ds3)
   );
 
-  logic                 grp_rd_en;
-  logic   [ TUG3_W-1:0] grp_rd_group;
-  logic   [ WCNT_W-1:0] grp_rd_byte;
-  logic   [ WCNT_W-1:0] grp_wcnt;
-  stamp_t               grp_stamp;
-  logic                 grp_loss;
-  logic   [FRESH_W-1:0] grp_fresh;
-  logic   [       15:0] grp_window;
+  logic                         grp_rd_en;
+  logic           [ TUG3_W-1:0] grp_rd_group;
+  logic           [ WCNT_W-1:0] grp_rd_byte;
+  logic           [ WCNT_W-1:0] grp_wcnt;
+  stamp_t                       grp_stamp;
+  logic                         grp_loss;
+  logic           [FRESH_W-1:0] grp_fresh;
+  cpd_trib_mode_e               grp_mode;
+  logic           [       15:0] grp_window;
 
   cpd_mapper_group #(
       .WCNT_W (WCNT_W),
@@ -76,6 +77,7 @@ module cpd_mapper_c3_tb
       .rd_stamp_o      (grp_stamp),
       .rd_loss_o       (grp_loss),
       .rd_fresh_o      (grp_fresh),
+      .rd_mode_o       (grp_mode),
       .rd_window_o     (grp_window)
   );
 
@@ -111,6 +113,7 @@ module cpd_mapper_c3_tb
       .grp_stamp_i   (grp_stamp),
       .grp_loss_i    (grp_loss),
       .grp_fresh_i   (grp_fresh),
+      .grp_mode_i    (grp_mode),
       .grp_window_i  (grp_window),
       .j1_rd_en_o    (j1_rd_en),
       .j1_rd_group_o (j1_rd_group),

@@ -46,6 +46,7 @@ BAND16 = 8
 DELTA_MAX = 4095
 TU3_PTR = 595
 TU3_OFFSETS = 765
+FRESH_BYTES = 48
 
 TM_FIELDS = [("fs", 1), ("row", 4), ("col", COL_W), ("slot", SLOT_W), ("mf", 2), ("frame", 16),
              ("sec", 1), ("ttb", 16), ("ttb_tick", 1), ("trib_slot", E1_W)]
@@ -164,6 +165,7 @@ class Trib:
         self.data = []
         self.next = 0
         self.stop = None
+        self.accepted = []
 
     def byte(self, n):
         while len(self.data) <= n:
@@ -196,10 +198,16 @@ class Bench:
         self.rng = random.Random(seed)
         self.cycle = 0
         self.offset = self.rng.randrange(E1S)
-        self.modes = modes
-        self.tribs = tribs
-        self.queue = {g: [] for g in tribs}
-        self.accepted = {g: [] for g in tribs}
+        # committed group table, and the mode that each group's passes run in
+        self.modes = dict(modes)
+        self.bus_mode = dict(modes)
+        self.tribs = dict(tribs)
+        self.next_trib = {}
+        self.pending = set()
+        self.switches = []
+        self.count = None
+        self.commit_visit = None
+        self.queue = {g: [] for g in range(TUG3S)}
         self.delays = []
         self.glitch = {}
         self.events = {}
@@ -221,15 +229,39 @@ class Bench:
         """TUG-3 configuration from the next frame start on."""
         self.cfg[tug3] = (tu3, group)
 
+    def change(self, frame, group, mode, trib):
+        """Group table change committed at the start of FRAME."""
+        self.at(frame * FRAME - 60, lambda b: b.modes.__setitem__(group, mode))
+        self.commit_at.add(frame * FRAME)
+        if trib is not None:
+            self.next_trib.setdefault(group, []).append(trib)
+
+    def frame_cfg(self):
+        cfg = {}
+        for t, (tu3, group) in self.cfg.items():
+            cfg[t] = (tu3, group, None if group is None else self.modes[group])
+        return cfg
+
     def drive_cfg(self):
         dut = self.dut
-        dut.tug3_tu3.value = sum(int(self.cfg.get(t, (0, None))[0]) << t for t in range(TUG3S))
-        dut.add_valid.value = sum(int(self.cfg.get(t, (0, None))[1] is not None) << t for t in range(TUG3S))
-        dut.add_group.value = sum((self.cfg.get(t, (0, None))[1] or 0) << (TUG3_W * t) for t in range(TUG3S))
-        mode = [MODE[self.modes[self.cfg[t][1]]] if self.cfg.get(t, (0, None))[1] is not None else 0
-                for t in range(TUG3S)]
+        cfg = self.frame_cfg()
+        dut.tug3_tu3.value = sum(int(cfg.get(t, (0, None, None))[0]) << t for t in range(TUG3S))
+        dut.add_valid.value = sum(int(cfg.get(t, (0, None, None))[1] is not None) << t for t in range(TUG3S))
+        dut.add_group.value = sum((cfg.get(t, (0, None, None))[1] or 0) << (TUG3_W * t) for t in range(TUG3S))
+        mode = [MODE[cfg[t][2]] if cfg.get(t, (0, None, None))[1] is not None else 0 for t in range(TUG3S)]
         dut.add_mode.value = sum(m << (2 * t) for t, m in enumerate(mode))
-        dut.group_mode.value = sum(MODE[self.modes[g]] << (2 * g) for g in range(TUG3S))
+
+    def drive_modes(self):
+        self.dut.group_mode.value = sum(MODE[self.modes[g]] << (2 * g) for g in range(TUG3S))
+
+    def switch(self, cycle, group, phase):
+        """The group's first pass after a commit that changed its mode."""
+        old = self.bus_mode[group]
+        new = self.modes[group]
+        self.bus_mode[group] = new
+        self.queue[group] = []
+        self.tribs[group] = self.next_trib[group].pop(0) if new != "E1" else None
+        self.switches.append((cycle, group, old, new, phase))
 
     def drive_g1(self):
         dut = self.dut
@@ -250,6 +282,21 @@ class Bench:
         if cycle < RELEASE:
             return pack_ing(slot, 0, 0, 0)
         shown = self.glitch.get(cycle, slot)
+
+        # passes follow the visit count, the slot that the sequence rule expects
+        count = shown if self.last_slot is None else (self.last_slot + 1) % E1S
+        if cycle in self.commit_at:
+            self.pending = set(range(TUG3S))
+            self.commit_visit = count
+        if self.count is None or count // 21 != self.count // 21:
+            g = count // 21
+            if g in self.pending:
+                self.pending.discard(g)
+                if self.modes[g] != self.bus_mode[g]:
+                    inside = self.commit_visit // 21 == g
+                    self.switch(cycle, g, self.commit_visit % 21 if inside else None)
+        self.count = count
+
         broken = self.last_slot is not None and shown != (self.last_slot + 1) % E1S
         held = self.hold > 0
         if broken:
@@ -260,7 +307,7 @@ class Bench:
         if broken or held:
             # an ignored visit carries a byte that belongs to nothing, so taking it would show
             return pack_ing(shown, 1, 0xA5, self.rng.randrange(1 << 16))
-        if self.modes[group] == "E1":
+        if self.bus_mode[group] == "E1":
             if self.rng.random() < 0.5:
                 return pack_ing(slot, 1, self.rng.randrange(256), self.rng.randrange(1 << 16))
             return pack_ing(slot, 0, 0, 0)
@@ -278,7 +325,7 @@ class Bench:
         if queue and (self.rng.random() < 0.9 or cycle - queue[0][1] > 30):
             n, arrival = queue.pop(0)
             self.delays.append(cycle - arrival)
-            self.accepted[group].append((n, cycle))
+            src.accepted.append((n, cycle))
             return pack_ing(slot, 1, src.byte(n), src.stamp(n))
         return pack_ing(slot, 0, 0, 0)
 
@@ -291,12 +338,14 @@ class Bench:
             self.out.append(int(dut.out_bits.value) if cycle >= RELEASE else 0)
             if cycle == RELEASE:
                 dut.rst_n.value = 1
-            if cycle % FRAME == FRAME - 50:
-                self.cfg_frames[cycle // FRAME + 1] = dict(self.cfg)
-                self.drive_cfg()
             for action in self.events.pop(cycle, []):
                 action(self)
+            if cycle % FRAME == FRAME - 50:
+                self.cfg_frames[cycle // FRAME + 1] = self.frame_cfg()
+                self.drive_cfg()
             dut.commit.value = int(cycle in self.commit_at)
+            if cycle in self.commit_at:
+                self.drive_modes()
             dut.in_bits.value = (self.timing(cycle) << ing_w) | self.ingress(cycle)
             self.cycle += 1
 
@@ -316,6 +365,7 @@ async def start(dut, seed, modes, tribs, loss_rotations=4, len64=0):
     bench.len64 = len64
     bench.cfg_frames[0] = {}
     bench.drive_cfg()
+    bench.drive_modes()
     bench.drive_g1()
     return bench
 
@@ -371,6 +421,12 @@ def collect(bench, errors):
     return tug
 
 
+def equipped(bench, t, frame):
+    """Group that TUG-3 T carries in FRAME, or None when it is not an equipped TU-3."""
+    tu3, group, mode = bench.cfg_frames.get(frame, {}).get(t, (0, None, None))
+    return group if tu3 and group is not None and mode in ("E3", "DS3") else None
+
+
 def pointer_check(bench, t, frames, errors):
     """Pointer, NDF and fixed stuff of TUG-3 column 0, and the VC-3 of each frame located through its pointer."""
     vcs = []
@@ -378,15 +434,16 @@ def pointer_check(bench, t, frames, errors):
         cells = frames[f]
         if len(cells) != 86 * 9:
             continue
-        cfg = bench.cfg_frames.get(f, {}).get(t, (0, None))
-        before = bench.cfg_frames.get(f - 1, {}).get(t, (0, None))
+        cfg = bench.cfg_frames.get(f, {}).get(t, (0, None, None))
+        before = bench.cfg_frames.get(f - 1, {}).get(t, (0, None, None))
         if not cfg[0]:
             continue
         if not before[0]:
             bench.appear.setdefault(t, f)
         h1, h2, h3 = cells[(0, 0)][0], cells[(1, 0)][0], cells[(2, 0)][0]
         ndf, ss, ptr = h1 >> 4, (h1 >> 2) & 3, ((h1 & 3) << 8) | h2
-        new = not before[0] or (cfg[1] is not None and cfg[1] != before[1])
+        now = equipped(bench, t, f)
+        new = not before[0] or (now is not None and (equipped(bench, t, f - 1) != now or before[2] != cfg[2]))
         want_ndf = 0b1001 if new else 0b0110
         if ndf != want_ndf or ss != 0b10 or ptr != TU3_PTR or h3 != 0:
             errors.append(f"TUG-3 {t} frame {f}: H1 {h1:#x} H2 {h2:#x} H3 {h3:#x}, NDF expected {want_ndf:04b}")
@@ -411,7 +468,7 @@ def g1_at(bench, t, cycle):
     return value
 
 
-def poh_check(bench, t, vcs, errors, group_of):
+def poh_check(bench, t, vcs, errors):
     """POH of every VC-3: B3 of the previous one, C2, J1 sequence, G1, and zero F2 to N1."""
     prev = None
     for vc in vcs:
@@ -419,7 +476,7 @@ def poh_check(bench, t, vcs, errors, group_of):
         name = f"TUG-3 {t} VC-3 of frame {vc.frame}"
         if prev is not None and prev.frame + 1 == vc.frame and poh[1] != bip8(prev.data):
             errors.append(f"{name}: B3 {poh[1]:#x} expected {bip8(prev.data):#x}")
-        group = group_of(vc.frame)
+        group = equipped(bench, t, vc.frame)
         first = prev is None
         prev = vc
         if first and vc.frame == bench.appear.get(t) and poh[1] != 0:
@@ -449,21 +506,25 @@ def find(hay, needle, start=0):
     return -1
 
 
-def data_check(bench, t, group, vcs, errors, first_frame, name):
+def first_restart(src, vcs, since):
+    """Frame of the first VC-3 whose first decision can see FRESH_BYTES bytes accepted from cycle SINCE on."""
+    fresh = [c for _, c in src.accepted if c >= since]
+    for vc in vcs:
+        if bisect.bisect_right(fresh, vc.cycles[1] + 3) >= FRESH_BYTES:
+            return vc.frame
+    return None
+
+
+def data_check(bench, src, vcs, errors, name, least=4):
     """Every bit of the tributary once and in order, decisions as the fill rule gives, AIS while lost."""
-    src = bench.tribs[group]
     kind = src.kind
     _, rows_per_sub, _ = PLANS[kind]
     fixed = 1431 if kind == "E3" else 621
-    accepted = bench.accepted[group]
+    accepted = src.accepted
     offered = [c for _, c in accepted]
     runs = []
     current = None
-    checked = 0
     for vc in vcs:
-        if vc.frame < first_frame:
-            continue
-        checked += 1
         subframes = demap_c3(kind, c3_bytes(vc), errors, f"{name} frame {vc.frame}")
         if current is None and all(all(bits) for bits, _ in subframes):
             total = sum(len(bits) for bits, _ in subframes)
@@ -481,6 +542,9 @@ def data_check(bench, t, group, vcs, errors, first_frame, name):
                 if all(bits) or stopped_here:
                     continue
                 # a run starts at a re-centred subframe and takes its place in the stream from its first bits
+                if not accepted:
+                    errors.append(f"{name} frame {vc.frame}: data before any byte was accepted")
+                    return runs
                 first = accepted[0][0]
                 stream = src.bits(first, 8 * (accepted[-1][0] - first + 1))
                 at = find(stream, bits[:128])
@@ -520,7 +584,7 @@ def data_check(bench, t, group, vcs, errors, first_frame, name):
                 return runs
             current["next"] += len(bits)
             current["bits"] += len(bits)
-    if checked < 4:
+    if len(vcs) < least:
         errors.append(f"{name}: too few VC-3s to check")
     for run in runs:
         if run[0] == "data" and run[2]["fill"]:
@@ -574,7 +638,8 @@ async def c3_traffic(dut):
     first_ds3 = next(c for c in range(9 * FRAME, 10 * FRAME) if (c + bench.offset) % E1S == 21)
     last_e3 = next(c for c in range(11 * FRAME, 12 * FRAME) if (c + bench.offset) % E1S == 20)
     bench.glitch = {first_ds3: 40, last_e3: 50}
-    stop = (12 * FRAME + 500, 15 * FRAME + 1000)
+    # the E3 resumes about two rotations before a frame start, so that VC-3 sees between 16 and 48 fresh bytes
+    stop = (12 * FRAME + 500, 16 * FRAME - 120)
     tribs[0].stop = stop
     frames = 26
     await bench.run(frames * FRAME + MAP_LAT + 1)
@@ -586,27 +651,28 @@ async def c3_traffic(dut):
     gtb_check(bench, errors)
     for t, group in ((0, 1), (1, 0)):
         vcs = pointer_check(bench, t, tug[t], errors)
-        poh_check(bench, t, vcs, errors, lambda f, g=group: g)
-        runs = data_check(bench, t, group, vcs, errors, 2, f"TUG-3 {t} {modes[group]}")
+        poh_check(bench, t, vcs, errors)
+        src = tribs[group]
+        runs = data_check(bench, src, [vc for vc in vcs if vc.frame >= 2], errors, f"TUG-3 {t} {modes[group]}")
         kinds = [r[0] for r in runs]
         if t == 1:
             # every VC-3 inside the stop after the loss is AIS, and data resumes with fresh bytes
             ais = [r[1] for r in runs if r[0] == "ais"]
             data = [r for r in runs if r[0] == "data"]
-            restart = next(n for n, c in bench.accepted[0] if c >= stop[1])
-            restart_frame = next(c for n, c in bench.accepted[0] if c >= stop[1]) // FRAME
+            restart = next(n for n, c in src.accepted if c >= stop[1])
+            resume = first_restart(src, [vc for vc in vcs if vc.frame * FRAME > stop[0]], stop[1])
             inside = [f for f in range(frames) if f * FRAME >= stop[0] + 8 * ROTATION and (f + 1) * FRAME <= stop[1]]
             if not inside or any(f not in ais for f in inside) or min(ais) < stop[0] // FRAME or \
-                    max(ais) > restart_frame or len(data) != 2:
-                errors.append(f"E3 loss and recovery: runs {kinds}")
+                    len(data) != 2 or any(f not in ais for f in range(inside[0], resume)):
+                errors.append(f"E3 loss and recovery: runs {[r[:2] for r in runs]}")
             elif data[1][2]["start"] < 8 * restart:
                 errors.append("E3 recovery sends bits from before the restart")
-            elif data[1][1] > restart_frame + 2:
-                errors.append(f"E3 recovery in frame {data[1][1]}, restart in frame {restart_frame}")
+            elif data[1][1] != resume:
+                errors.append(f"E3 recovery in frame {data[1][1]}, the fresh bytes allow it in frame {resume}")
         elif kinds.count("data") != 1 or "ais" in kinds:
             errors.append(f"DS3 runs {kinds}")
     vcs = pointer_check(bench, 2, tug[2], errors)
-    poh_check(bench, 2, vcs, errors, lambda f: None)
+    poh_check(bench, 2, vcs, errors)
     if len(vcs) < 10:
         errors.append("too few unequipped VC-3s")
     report(dut, errors)
@@ -622,7 +688,8 @@ async def c3_equip(dut):
     bench.set_cfg(0, 1, 2)
     bench.set_cfg(1, 1, None)
     bench.at(8 * FRAME - 500, lambda b: b.set_cfg(1, 1, 0))
-    tribs[0].stop = (11 * FRAME + 300, 13 * FRAME)
+    stop = (11 * FRAME + 300, 13 * FRAME - 130)
+    tribs[0].stop = stop
     frames = 16
     await bench.run(frames * FRAME + MAP_LAT + 1)
 
@@ -630,15 +697,105 @@ async def c3_equip(dut):
     tug = collect(bench, errors)
     gtb_check(bench, errors)
     vcs = pointer_check(bench, 0, tug[0], errors)
-    poh_check(bench, 0, vcs, errors, lambda f: 2)
-    runs = data_check(bench, 0, 2, vcs, errors, 2, "TUG-3 0 E3")
+    poh_check(bench, 0, vcs, errors)
+    runs = data_check(bench, tribs[2], [vc for vc in vcs if vc.frame >= 2], errors, "TUG-3 0 E3")
     if [r[0] for r in runs] != ["data"]:
         errors.append(f"E3 runs {[r[0] for r in runs]}")
     vcs = pointer_check(bench, 1, tug[1], errors)
-    poh_check(bench, 1, vcs, errors, lambda f: 0 if f >= 8 else None)
-    runs = data_check(bench, 1, 0, vcs, errors, 8, "TUG-3 1 DS3")
-    if [r[:2] for r in runs] != [("data", 8), ("stop", 11), ("ais", 12), ("ais", 13), ("data", 14)]:
-        errors.append(f"DS3 equipped in frame 8 and stopped in frame 11: runs {[r[:2] for r in runs]}")
+    poh_check(bench, 1, vcs, errors)
+    runs = data_check(bench, tribs[0], [vc for vc in vcs if vc.frame >= 8], errors, "TUG-3 1 DS3")
+    resume = first_restart(tribs[0], [vc for vc in vcs if vc.frame >= 12], stop[1])
+    want = [("data", 8), ("stop", 11)] + [("ais", f) for f in range(12, resume)] + [("data", resume)]
+    if [r[:2] for r in runs] != want:
+        errors.append(f"DS3 equipped in frame 8 and stopped in frame 11: runs {[r[:2] for r in runs]}, "
+                      f"expected {want}")
+    report(dut, errors)
+
+
+NEXT_MODE = {"E1": "E3", "E3": "DS3", "DS3": "E1"}
+
+
+@cocotb.test()
+async def c3_modes(dut):
+    """Mode changes E1 to E3, E3 to DS3 and DS3 to E1 at every phase of a pass against the frame start."""
+    assert N == 1
+    rng = random.Random(31)
+    modes = {0: "E3", 1: "DS3", 2: "E1"}
+    tribs = {0: Trib("E3", 12.0, 40.0, 41), 1: Trib("DS3", -15.0, 900.0, 42)}
+    bench = await start(dut, 13, modes, tribs)
+    home = {g: (g + 1) % TUG3S for g in range(TUG3S)}
+    for g, t in home.items():
+        bench.set_cfg(t, 1, g)
+
+    # the bus sequence skips a slot at the first visit of one group and at the last visit of another,
+    # which moves the phase of the frame start by one slot each time, so 21 frames meet all 21 phases
+    first, changes = 4, 21
+    shifts = []
+    for frame, visit in ((first + 7, 0), (first + 14, 20)):
+        base = bench.offset + len(shifts)
+        cycle = next(c for c in range(frame * FRAME - 1500, frame * FRAME)
+                     if (c + base) % E1S % 21 == visit and (c + base) % E1S // 21 == len(shifts))
+        shifts.append(cycle)
+        bench.at(cycle, lambda b: setattr(b, "offset", b.offset + 1))
+
+    def visit_at(cycle):
+        return (cycle + bench.offset + sum(1 for c in shifts if c <= cycle)) % E1S
+
+    plan = []
+    segments = {g: [(0, modes[g], tribs.get(g))] for g in range(TUG3S)}
+    current = dict(modes)
+    for f in range(first, first + changes):
+        visit = visit_at(f * FRAME)
+        group = visit // 21
+        mode = NEXT_MODE[current[group]]
+        current[group] = mode
+        trib = None
+        if mode != "E1":
+            phase = (f * FRAME - RELEASE) * STEP[mode] / GTB_MOD + rng.uniform(0.0, 128.0)
+            trib = Trib(mode, rng.uniform(-20.0, 20.0), phase, 100 + f)
+        bench.change(f, group, mode, trib)
+        plan.append((f, group, visit % 21, current[group]))
+        segments[group].append((f, mode, trib))
+    frames = first + changes + 3
+    await bench.run(frames * FRAME + MAP_LAT + 1)
+
+    errors = []
+    # the bench's own visit count must agree with the plan, or the phases below are not the ones run
+    seen = [(c // FRAME, g, phase, new) for c, g, old, new, phase in bench.switches]
+    if seen != [(f, g, phase, mode) for f, g, phase, mode in plan]:
+        errors.append(f"switches {seen} differ from the plan {plan}")
+    if sorted(p for _, _, p, _ in plan) != list(range(21)):
+        errors.append(f"phases {sorted(p for _, _, p, _ in plan)} do not cover a pass")
+    directions = {(old, new) for _, _, old, new, _ in bench.switches}
+    if directions != {("E1", "E3"), ("E3", "DS3"), ("DS3", "E1")}:
+        errors.append(f"directions {directions}")
+    if max(bench.delays) > ROTATION + 20:
+        errors.append(f"bench offered a byte {max(bench.delays)} cycles after its last bit")
+    for f, g, phase, mode in plan:
+        dut._log.info(f"frame {f}: group {g} to {mode} at visit {phase} of its pass")
+
+    tug = collect(bench, errors)
+    for g, t in home.items():
+        vcs = pointer_check(bench, t, tug[t], errors)
+        poh_check(bench, t, vcs, errors)
+        ends = [f for f, _, _ in segments[g][1:]] + [frames]
+        for (start_frame, mode, src), end in zip(segments[g], ends):
+            if mode == "E1":
+                continue
+            name = f"group {g} {mode} from frame {start_frame}"
+            part = [vc for vc in vcs if max(start_frame, 2) <= vc.frame < end]
+            runs = data_check(bench, src, part, errors, name, least=end - max(start_frame, 2))
+            if start_frame == 0:
+                if [r[0] for r in runs] != ["data"]:
+                    errors.append(f"{name}: runs {[r[:2] for r in runs]}")
+                continue
+            # the group starts lost and resumes at the first VC-3 that can see 48 bytes of the new mode
+            resume = first_restart(src, part, 0)
+            want = [("ais", f) for f in range(start_frame, resume if resume is not None else end)]
+            if resume is not None:
+                want.append(("data", resume))
+            if [r[:2] for r in runs] != want:
+                errors.append(f"{name}: runs {[r[:2] for r in runs]}, expected {want}")
     report(dut, errors)
 
 
@@ -657,3 +814,7 @@ def test_mapper_c3_traffic():
 
 def test_mapper_c3_equip():
     _run("c3_equip")
+
+
+def test_mapper_c3_modes():
+    _run("c3_modes")

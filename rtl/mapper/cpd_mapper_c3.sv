@@ -28,6 +28,7 @@ module cpd_mapper_c3
     input  stamp_t                                     grp_stamp_i,
     input  logic                                       grp_loss_i,
     input  logic             [FRESH_W-1:0]             grp_fresh_i,
+    input  cpd_trib_mode_e                             grp_mode_i,
     input  logic             [       15:0]             grp_window_i,
     output logic                                       j1_rd_en_o,
     output logic             [ TUG3_W-1:0]             j1_rd_group_o,
@@ -391,6 +392,7 @@ module cpd_mapper_c3
   logic                 s6_under;
   logic                 s6_over;
   logic                 s6_loss;
+  logic                 s6_mode_ok;
   logic                 s6_fresh_ok;
   logic                 s6_starving;
   byte_t                s6_bits;
@@ -405,6 +407,7 @@ module cpd_mapper_c3
       s6_under     <= 1'b0;
       s6_over      <= 1'b0;
       s6_loss      <= 1'b0;
+      s6_mode_ok   <= 1'b0;
       s6_fresh_ok  <= 1'b0;
       s6_starving  <= 1'b0;
       s6_bits      <= '0;
@@ -417,6 +420,7 @@ module cpd_mapper_c3
       s6_under     <= s5_fill[RD_W-1] || (s5_fill < RD_W'(s5_need));
       s6_over      <= s5_lag[WCNT_W-1];
       s6_loss      <= grp_loss_i;
+      s6_mode_ok   <= (grp_mode_i == (s5.ds3 ? TRIB_DS3 : TRIB_E3));
       s6_fresh_ok  <= (grp_fresh_i >= FRESH_W'(RECENTRE_FRESH));
       s6_starving  <= (s5_delta >= DELTA_W'(STARVE16));
       s6_bits      <= grp_window_i[15-s5_rd[2:0]-:8];
@@ -483,14 +487,16 @@ module cpd_mapper_c3
         if (s6.eq) begin
           if (s6.decide) begin
             // a path in AIS restarts at a VC-3 start, once its store holds enough fresh bytes to fill the centre
+            // A commit reaches the group engine at the group's next pass, up to a rotation after the new
+            // path started here, so a restart also waits for the engine to publish the path's mode.
             s6_next.sdata = s6.nominal;
             if (s6_st.ais) begin
-              if ((s6.p.row == '0) && !s6_loss && s6_fresh_ok) begin
+              if ((s6.p.row == '0) && !s6_loss && s6_mode_ok && s6_fresh_ok) begin
                 s6_next.rd      = s6_rd_centre;
                 s6_next.ais     = 1'b0;
                 s6_next.starved = 1'b0;
               end
-            end else if (s6_loss) begin
+            end else if (s6_loss || !s6_mode_ok) begin
               s6_next.ais = 1'b1;
             end else begin
               s6_next.sdata = s6_decision;

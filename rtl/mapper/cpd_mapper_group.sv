@@ -24,6 +24,7 @@ module cpd_mapper_group
     output stamp_t                           rd_stamp_o,
     output logic                             rd_loss_o,
     output logic           [    FRESH_W-1:0] rd_fresh_o,
+    output cpd_trib_mode_e                   rd_mode_o,
     output logic           [           15:0] rd_window_o
 );
 
@@ -50,6 +51,7 @@ module cpd_mapper_group
 
   // published to the builder
   typedef struct packed {
+    cpd_trib_mode_e     mode;
     logic [WCNT_W-1:0]  wcnt;
     stamp_t             stamp;
     logic               loss;
@@ -290,6 +292,8 @@ module cpd_mapper_group
   always_comb begin
     pub_reset      = '0;
     pub_reset.loss = 1'b1;
+    pub_reset.mode = TRIB_E1;
+    pub_new.mode   = work_new.mode;
     pub_new.wcnt   = work_new.wcnt;
     pub_new.stamp  = work_new.stamp;
     pub_new.loss   = work_new.loss;
@@ -420,6 +424,7 @@ module cpd_mapper_group
   assign rd_stamp_o = pub_read.stamp;
   assign rd_loss_o  = pub_read.loss || rd_init_q;
   assign rd_fresh_o = rd_init_q ? '0 : pub_read.fresh;
+  assign rd_mode_o  = rd_init_q ? TRIB_E1 : pub_read.mode;
 
   function automatic byte_t store_byte(logic [WCNT_W-1:0] index, logic [WCNT_W-4:0] open_word,
                                        logic [PART_W-1:0] part, logic [WORD_W-1:0] lo,

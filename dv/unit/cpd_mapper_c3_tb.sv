@@ -1,24 +1,25 @@
 module cpd_mapper_c3_tb
   import cpd_pkg::*;
-(
-    input  logic                                                           clk,
-    input  logic                                                           rst_n,
-    input  logic [  $bits(cpd_tx_time_t)+E1_W+1+8+STAMP_W-1:0]             in_bits,
-    input  logic [                                        7:0]             loss_rotations,
-    input  logic [                            TRIB_GROUPS-1:0][       1:0] group_mode,
-    input  logic                                                           commit,
-    input  logic [                                  TUG3S-1:0]             tug3_tu3,
-    input  logic [                                  TUG3S-1:0]             add_valid,
-    input  logic [                                  TUG3S-1:0][TUG3_W-1:0] add_group,
-    input  logic [                                  TUG3S-1:0][       1:0] add_mode,
-    input  logic                                                           j1_len64,
-    input  logic [                                  TUG3S-1:0][       3:0] g1_rei,
-    input  logic [                                  TUG3S-1:0]             g1_rdi,
-    output logic [$bits(cpd_tx_beat_t)+1+TUG3_W+1+2*TTB_W-1:0]             out_bits
+#(
+    parameter int unsigned STS_W = 1 + TUG3_W + 1
+) (
+    input  logic                                                                 clk,
+    input  logic                                                                 rst_n,
+    input  logic [        $bits(cpd_tx_time_t)+E1_W+1+8+STAMP_W-1:0]             in_bits,
+    input  logic [                                              7:0]             loss_rotations,
+    input  logic [                                  TRIB_GROUPS-1:0][       1:0] group_mode,
+    input  logic                                                                 commit,
+    input  logic [                                        TUG3S-1:0]             tug3_tu3,
+    input  logic [                                        TUG3S-1:0]             add_valid,
+    input  logic [                                        TUG3S-1:0][TUG3_W-1:0] add_group,
+    input  logic [                                        TUG3S-1:0][       1:0] add_mode,
+    input  logic                                                                 j1_len64,
+    input  logic [                                        TUG3S-1:0][       3:0] g1_rei,
+    input  logic [                                        TUG3S-1:0]             g1_rdi,
+    output logic [$bits(cpd_tx_beat_t)+1+TUG3_W+1+STS_W+2*TTB_W-1:0]             out_bits
 );
 
   localparam int unsigned WCNT_W = 10;
-  localparam int unsigned FRESH_W = 6;
   localparam int unsigned ING_W = E1_W + 1 + 8 + STAMP_W;
 
   cpd_tx_time_t                       tm;
@@ -47,19 +48,17 @@ module cpd_mapper_c3_tb
       .gtb_ds3_o(gtb_ds3)
   );
 
-  logic                         grp_rd_en;
-  logic           [ TUG3_W-1:0] grp_rd_group;
-  logic           [ WCNT_W-1:0] grp_rd_byte;
-  logic           [ WCNT_W-1:0] grp_wcnt;
-  stamp_t                       grp_stamp;
-  logic                         grp_loss;
-  logic           [FRESH_W-1:0] grp_fresh;
-  cpd_trib_mode_e               grp_mode;
-  logic           [       15:0] grp_window;
+  logic                        grp_rd_en;
+  logic           [TUG3_W-1:0] grp_rd_group;
+  logic           [WCNT_W-1:0] grp_rd_byte;
+  logic           [WCNT_W-1:0] grp_wcnt;
+  stamp_t                      grp_stamp;
+  logic                        grp_loss;
+  cpd_trib_mode_e              grp_mode;
+  logic           [      15:0] grp_window;
 
   cpd_mapper_group #(
-      .WCNT_W (WCNT_W),
-      .FRESH_W(FRESH_W)
+      .WCNT_W(WCNT_W)
   ) u_group (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -76,7 +75,6 @@ module cpd_mapper_c3_tb
       .rd_wcnt_o       (grp_wcnt),
       .rd_stamp_o      (grp_stamp),
       .rd_loss_o       (grp_loss),
-      .rd_fresh_o      (grp_fresh),
       .rd_mode_o       (grp_mode),
       .rd_window_o     (grp_window)
   );
@@ -89,10 +87,12 @@ module cpd_mapper_c3_tb
   logic                      tu3;
   tug3_t                     tug3;
   logic                      slip;
+  logic                      sts_valid;
+  logic         [TUG3_W-1:0] sts_group;
+  logic                      sts_loss;
 
   cpd_mapper_c3 #(
-      .WCNT_W (WCNT_W),
-      .FRESH_W(FRESH_W)
+      .WCNT_W(WCNT_W)
   ) u_dut (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -112,7 +112,6 @@ module cpd_mapper_c3_tb
       .grp_wcnt_i    (grp_wcnt),
       .grp_stamp_i   (grp_stamp),
       .grp_loss_i    (grp_loss),
-      .grp_fresh_i   (grp_fresh),
       .grp_mode_i    (grp_mode),
       .grp_window_i  (grp_window),
       .j1_rd_en_o    (j1_rd_en),
@@ -122,7 +121,10 @@ module cpd_mapper_c3_tb
       .beat_o        (beat),
       .tu3_o         (tu3),
       .tug3_o        (tug3),
-      .slip_o        (slip)
+      .slip_o        (slip),
+      .sts_valid_o   (sts_valid),
+      .sts_group_o   (sts_group),
+      .sts_loss_o    (sts_loss)
   );
 
   // trace table stand-in, one cycle to answer; byte 0 of a trace carries the frame start marker
@@ -135,6 +137,6 @@ module cpd_mapper_c3_tb
     end
   end
 
-  assign out_bits = {beat, tu3, tug3, slip, gtb_e3, gtb_ds3};
+  assign out_bits = {beat, tu3, tug3, slip, sts_valid, sts_group, sts_loss, gtb_e3, gtb_ds3};
 
 endmodule

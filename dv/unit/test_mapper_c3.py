@@ -53,7 +53,10 @@ TM_FIELDS = [("fs", 1), ("row", 4), ("col", COL_W), ("slot", SLOT_W), ("mf", 2),
 BEAT_FIELDS = [("fs", 1), ("row", 4), ("col", COL_W), ("slot", SLOT_W), ("soh", 1), ("hptr", 1),
                ("pl", 1), ("j1", 1), ("data", 8), ("au_ais", 1), ("squelch", 1), ("renew", 1),
                ("mf_valid", 1), ("mf", 2), ("vc4_col", 9), ("vc4_row", 4), ("group", 2)]
-OUT_FIELDS = [("tu3", 1), ("tug3", TUG3_W), ("slip", 1), ("gtb_e3", 16), ("gtb_ds3", 16)]
+OUT_FIELDS = [("tu3", 1), ("tug3", TUG3_W), ("slip", 1), ("sts_valid", 1), ("sts_group", TUG3_W), ("sts_loss", 1),
+              ("gtb_e3", 16), ("gtb_ds3", 16)]
+# a status write follows the timing of its VC-3's first C-3 byte by this many cycles
+STATUS_LAT = 7
 
 
 def pack(fields, values):
@@ -219,6 +222,8 @@ class Bench:
         self.commit_at = set()
         self.aligned = False
         self.appear = {}
+        self.status = []
+        self.written = 0
         self.last_slot = None
         self.hold = 0
 
@@ -387,6 +392,8 @@ def collect(bench, errors):
         if c < RELEASE:
             continue
         low = unpack(OUT_FIELDS, word & ((1 << (sum(w for _, w in OUT_FIELDS))) - 1))
+        if low["sts_valid"]:
+            bench.status.append((o, low["sts_group"], low["sts_loss"]))
         for kind, name in (("E3", "gtb_e3"), ("DS3", "gtb_ds3")):
             if low[name] != gtb(kind, o) & 0xFFFF:
                 errors.append(f"cycle {o}: {name} {low[name]} expected {gtb(kind, o) & 0xFFFF}")
@@ -504,6 +511,44 @@ def find(hay, needle, start=0):
         if hay[i:i + n] == needle:
             return i
     return -1
+
+
+def lost(src, cycle, since):
+    """Loss of the group at a decision in CYCLE, from the bytes accepted from cycle SINCE on."""
+    fresh = [c for _, c in src.accepted if c >= since]
+    return int(bisect.bisect_right(fresh, cycle + 3) < FRESH_BYTES)
+
+
+def stop_loss(src, stop, loss_rotations=4):
+    """Loss around a stop, None where the declaration may or may not have been made yet."""
+    def expect(cycle):
+        if cycle < stop[0]:
+            return lost(src, cycle, 0)
+        if cycle < stop[0] + (loss_rotations + 3) * ROTATION:
+            return None
+        return lost(src, cycle, stop[1])
+    return expect
+
+
+def status_check(bench, t, vcs, expect, errors):
+    """One status write for every equipped VC-3 at its first decision, with the loss that EXPECT gives."""
+    writes = {o: (g, loss) for o, g, loss in bench.status}
+    checked = 0
+    for vc in vcs:
+        group = equipped(bench, t, vc.frame)
+        if group is None:
+            continue
+        at = vc.cycles[1] + STATUS_LAT
+        if at not in writes or writes[at][0] != group:
+            errors.append(f"TUG-3 {t} frame {vc.frame}: no status write of group {group} in cycle {at}")
+            continue
+        bench.written += 1
+        want = expect(vc.cycles[1])
+        if want is not None:
+            checked += 1
+            if writes[at][1] != want:
+                errors.append(f"TUG-3 {t} frame {vc.frame}: status loss {writes[at][1]}, expected {want}")
+    return checked
 
 
 def first_restart(src, vcs, since):
@@ -669,12 +714,22 @@ async def c3_traffic(dut):
                 errors.append("E3 recovery sends bits from before the restart")
             elif data[1][1] != resume:
                 errors.append(f"E3 recovery in frame {data[1][1]}, the fresh bytes allow it in frame {resume}")
-        elif kinds.count("data") != 1 or "ais" in kinds:
-            errors.append(f"DS3 runs {kinds}")
+            # loss clears with the 48th fresh byte, not the 16th
+            early = next(vc for vc in vcs if vc.frame == 16).cycles[1]
+            fresh = len([c for _, c in src.accepted if stop[1] <= c <= early + 3])
+            if not 16 <= fresh < FRESH_BYTES:
+                errors.append(f"the VC-3 of frame 16 sees {fresh} fresh bytes, which does not test the loss clear")
+            status_check(bench, t, vcs, stop_loss(src, stop), errors)
+        else:
+            if kinds.count("data") != 1 or "ais" in kinds:
+                errors.append(f"DS3 runs {kinds}")
+            status_check(bench, t, vcs, lambda c, src=src: lost(src, c, 0), errors)
     vcs = pointer_check(bench, 2, tug[2], errors)
     poh_check(bench, 2, vcs, errors)
     if len(vcs) < 10:
         errors.append("too few unequipped VC-3s")
+    if bench.written != len(bench.status):
+        errors.append(f"{len(bench.status) - bench.written} status writes for no equipped VC-3")
     report(dut, errors)
 
 
@@ -709,6 +764,10 @@ async def c3_equip(dut):
     if [r[:2] for r in runs] != want:
         errors.append(f"DS3 equipped in frame 8 and stopped in frame 11: runs {[r[:2] for r in runs]}, "
                       f"expected {want}")
+    status_check(bench, 1, vcs, stop_loss(tribs[0], stop), errors)
+    status_check(bench, 0, pointer_check(bench, 0, tug[0], []), lambda c: lost(tribs[2], c, 0), errors)
+    if bench.written != len(bench.status):
+        errors.append(f"{len(bench.status) - bench.written} status writes for no equipped VC-3")
     report(dut, errors)
 
 
@@ -796,6 +855,14 @@ async def c3_modes(dut):
                 want.append(("data", resume))
             if [r[:2] for r in runs] != want:
                 errors.append(f"{name}: runs {[r[:2] for r in runs]}, expected {want}")
+
+        def expect(cycle, g=g, ends=ends):
+            src = next(src for (start_frame, _, src), end in zip(segments[g], ends) if cycle // FRAME < end)
+            return lost(src, cycle, 0)
+
+        status_check(bench, t, vcs, expect, errors)
+    if bench.written != len(bench.status):
+        errors.append(f"{len(bench.status) - bench.written} status writes for no equipped VC-3")
     report(dut, errors)
 
 

@@ -2,42 +2,43 @@ module cpd_mapper_c3
   import cpd_pkg::*;
 #(
     parameter int unsigned WCNT_W = 10,
-    parameter int unsigned WORDS = 16,
-    parameter int unsigned FRESH_W = 6,
-    parameter int unsigned RD_W = WCNT_W + 3
+    parameter int unsigned WORDS  = 16,
+    parameter int unsigned RD_W   = WCNT_W + 3
 ) (
-    input  logic                                       clk,
-    input  logic                                       rst_n,
+    input  logic                                      clk,
+    input  logic                                      rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
     // only position, multiframe phase and frame count of the timing are used
-    input  cpd_tx_time_t                               tm_i,
+    input  cpd_tx_time_t                              tm_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  ttb_t                                       gtb_e3_i,
-    input  ttb_t                                       gtb_ds3_i,
-    input  cpd_tug3_struct_e [  TUG3S-1:0]             tug3_struct_i,
-    input  logic             [  TUG3S-1:0]             add_valid_i,
-    input  logic             [  TUG3S-1:0][TUG3_W-1:0] add_group_i,
-    input  cpd_trib_mode_e   [  TUG3S-1:0]             add_mode_i,
-    input  logic                                       j1_len64_i,
-    input  logic             [  TUG3S-1:0][       3:0] g1_rei_i,
-    input  logic             [  TUG3S-1:0]             g1_rdi_i,
-    output logic                                       grp_rd_en_o,
-    output logic             [ TUG3_W-1:0]             grp_rd_group_o,
-    output logic             [ WCNT_W-1:0]             grp_rd_byte_o,
-    input  logic             [ WCNT_W-1:0]             grp_wcnt_i,
-    input  stamp_t                                     grp_stamp_i,
-    input  logic                                       grp_loss_i,
-    input  logic             [FRESH_W-1:0]             grp_fresh_i,
-    input  cpd_trib_mode_e                             grp_mode_i,
-    input  logic             [       15:0]             grp_window_i,
-    output logic                                       j1_rd_en_o,
-    output logic             [ TUG3_W-1:0]             j1_rd_group_o,
-    output logic             [        5:0]             j1_rd_pos_o,
-    input  byte_t                                      j1_rd_data_i,
-    output cpd_tx_beat_t                               beat_o,
-    output logic                                       tu3_o,
-    output tug3_t                                      tug3_o,
-    output logic                                       slip_o
+    input  ttb_t                                      gtb_e3_i,
+    input  ttb_t                                      gtb_ds3_i,
+    input  cpd_tug3_struct_e [ TUG3S-1:0]             tug3_struct_i,
+    input  logic             [ TUG3S-1:0]             add_valid_i,
+    input  logic             [ TUG3S-1:0][TUG3_W-1:0] add_group_i,
+    input  cpd_trib_mode_e   [ TUG3S-1:0]             add_mode_i,
+    input  logic                                      j1_len64_i,
+    input  logic             [ TUG3S-1:0][       3:0] g1_rei_i,
+    input  logic             [ TUG3S-1:0]             g1_rdi_i,
+    output logic                                      grp_rd_en_o,
+    output logic             [TUG3_W-1:0]             grp_rd_group_o,
+    output logic             [WCNT_W-1:0]             grp_rd_byte_o,
+    input  logic             [WCNT_W-1:0]             grp_wcnt_i,
+    input  stamp_t                                    grp_stamp_i,
+    input  logic                                      grp_loss_i,
+    input  cpd_trib_mode_e                            grp_mode_i,
+    input  logic             [      15:0]             grp_window_i,
+    output logic                                      j1_rd_en_o,
+    output logic             [TUG3_W-1:0]             j1_rd_group_o,
+    output logic             [       5:0]             j1_rd_pos_o,
+    input  byte_t                                     j1_rd_data_i,
+    output cpd_tx_beat_t                              beat_o,
+    output logic                                      tu3_o,
+    output tug3_t                                     tug3_o,
+    output logic                                      slip_o,
+    output logic                                      sts_valid_o,
+    output logic             [TUG3_W-1:0]             sts_group_o,
+    output logic                                      sts_loss_o
 );
 
   localparam int unsigned LOG2N = (N > 1) ? $clog2(N) : 0;
@@ -52,7 +53,6 @@ module cpd_mapper_c3
   localparam int unsigned BAND16 = 8;
   localparam int unsigned DELTA_MAX = 4095;
   localparam int unsigned STARVE16 = 3584;
-  localparam int unsigned RECENTRE_FRESH = 48;
 
   typedef logic [TUG3_W-1:0] group_t;
 
@@ -393,7 +393,6 @@ module cpd_mapper_c3
   logic                 s6_over;
   logic                 s6_loss;
   logic                 s6_mode_ok;
-  logic                 s6_fresh_ok;
   logic                 s6_starving;
   byte_t                s6_bits;
   byte_t                s6_j1;
@@ -408,7 +407,6 @@ module cpd_mapper_c3
       s6_over      <= 1'b0;
       s6_loss      <= 1'b0;
       s6_mode_ok   <= 1'b0;
-      s6_fresh_ok  <= 1'b0;
       s6_starving  <= 1'b0;
       s6_bits      <= '0;
       s6_j1        <= '0;
@@ -421,7 +419,6 @@ module cpd_mapper_c3
       s6_over      <= s5_lag[WCNT_W-1];
       s6_loss      <= grp_loss_i;
       s6_mode_ok   <= (grp_mode_i == (s5.ds3 ? TRIB_DS3 : TRIB_E3));
-      s6_fresh_ok  <= (grp_fresh_i >= FRESH_W'(RECENTRE_FRESH));
       s6_starving  <= (s5_delta >= DELTA_W'(STARVE16));
       s6_bits      <= grp_window_i[15-s5_rd[2:0]-:8];
       s6_j1        <= j1_rd_data_i;
@@ -486,12 +483,12 @@ module cpd_mapper_c3
       default: begin
         if (s6.eq) begin
           if (s6.decide) begin
-            // a path in AIS restarts at a VC-3 start, once its store holds enough fresh bytes to fill the centre
+            // a path in AIS restarts at a VC-3 start once the group's loss has cleared
             // A commit reaches the group engine at the group's next pass, up to a rotation after the new
             // path started here, so a restart also waits for the engine to publish the path's mode.
             s6_next.sdata = s6.nominal;
             if (s6_st.ais) begin
-              if ((s6.p.row == '0) && !s6_loss && s6_mode_ok && s6_fresh_ok) begin
+              if ((s6.p.row == '0) && !s6_loss && s6_mode_ok) begin
                 s6_next.rd      = s6_rd_centre;
                 s6_next.ais     = 1'b0;
                 s6_next.starved = 1'b0;
@@ -540,10 +537,16 @@ module cpd_mapper_c3
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s7     <= '0;
-      slip_o <= 1'b0;
+      s7          <= '0;
+      slip_o      <= 1'b0;
+      sts_valid_o <= 1'b0;
+      sts_group_o <= '0;
+      sts_loss_o  <= 1'b0;
     end else begin
       slip_o                <= s6_slip;
+      sts_valid_o           <= s6.eq && s6.decide && (s6.p.row == '0);
+      sts_group_o           <= s6.group;
+      sts_loss_o            <= s6_loss || !s6_mode_ok;
       s7                    <= '0;
       s7.beat.pos           <= s6.p.pos;
       s7.beat.soh           <= s6.p.soh;
@@ -604,7 +607,7 @@ module cpd_mapper_c3
 
   cpd_c3_outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {grp_rd_en_o, j1_rd_en_o, slip_o}
+      {grp_rd_en_o, j1_rd_en_o, slip_o, sts_valid_o}
   ));
 `endif
 

@@ -5,7 +5,7 @@ module cpd_mapper_group
     parameter int unsigned WORDS = 16,
     parameter int unsigned IDLE_W = 8,
     parameter int unsigned FRESH_W = 6,
-    parameter int unsigned FRESH_BYTES = 16,
+    parameter int unsigned FRESH_BYTES = 48,
     parameter int unsigned BREAK_HOLD = 3
 ) (
     input  logic                             clk,
@@ -23,7 +23,6 @@ module cpd_mapper_group
     output logic           [     WCNT_W-1:0] rd_wcnt_o,
     output stamp_t                           rd_stamp_o,
     output logic                             rd_loss_o,
-    output logic           [    FRESH_W-1:0] rd_fresh_o,
     output cpd_trib_mode_e                   rd_mode_o,
     output logic           [           15:0] rd_window_o
 );
@@ -51,12 +50,11 @@ module cpd_mapper_group
 
   // published to the builder
   typedef struct packed {
-    cpd_trib_mode_e     mode;
-    logic [WCNT_W-1:0]  wcnt;
-    stamp_t             stamp;
-    logic               loss;
-    logic [FRESH_W-1:0] fresh;
-    logic [PART_W-1:0]  part;
+    cpd_trib_mode_e    mode;
+    logic [WCNT_W-1:0] wcnt;
+    stamp_t            stamp;
+    logic              loss;
+    logic [PART_W-1:0] part;
   } grp_pub_t;
 
   localparam int unsigned STATE_W = $bits(grp_state_t);
@@ -297,7 +295,6 @@ module cpd_mapper_group
     pub_new.wcnt   = work_new.wcnt;
     pub_new.stamp  = work_new.stamp;
     pub_new.loss   = work_new.loss;
-    pub_new.fresh  = work_new.fresh;
     pub_new.part   = work_new.part;
   end
 
@@ -423,7 +420,6 @@ module cpd_mapper_group
   assign rd_wcnt_o  = pub_read.wcnt;
   assign rd_stamp_o = pub_read.stamp;
   assign rd_loss_o  = pub_read.loss || rd_init_q;
-  assign rd_fresh_o = rd_init_q ? '0 : pub_read.fresh;
   assign rd_mode_o  = rd_init_q ? TRIB_E1 : pub_read.mode;
 
   function automatic byte_t store_byte(logic [WCNT_W-1:0] index, logic [WCNT_W-4:0] open_word,

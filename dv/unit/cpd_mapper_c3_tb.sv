@@ -1,7 +1,7 @@
 module cpd_mapper_c3_tb
   import cpd_pkg::*;
 #(
-    parameter int unsigned STS_W = 1 + TUG3_W + 1
+    parameter int unsigned STS_W = 1 + TUG3_W + 1 + 8
 ) (
     input  logic                                                                 clk,
     input  logic                                                                 rst_n,
@@ -90,6 +90,7 @@ module cpd_mapper_c3_tb
   logic                      sts_valid;
   logic         [TUG3_W-1:0] sts_group;
   logic                      sts_loss;
+  logic         [       7:0] sts_slips;
 
   cpd_mapper_c3 #(
       .WCNT_W(WCNT_W)
@@ -124,7 +125,8 @@ module cpd_mapper_c3_tb
       .slip_o        (slip),
       .sts_valid_o   (sts_valid),
       .sts_group_o   (sts_group),
-      .sts_loss_o    (sts_loss)
+      .sts_loss_o    (sts_loss),
+      .sts_slips_o   (sts_slips)
   );
 
   // trace table stand-in, one cycle to answer; byte 0 of a trace carries the frame start marker
@@ -137,6 +139,8 @@ module cpd_mapper_c3_tb
     end
   end
 
-  assign out_bits = {beat, tu3, tug3, slip, sts_valid, sts_group, sts_loss, gtb_e3, gtb_ds3};
+  assign out_bits = {
+    beat, tu3, tug3, slip, sts_valid, sts_group, sts_loss, sts_slips, gtb_e3, gtb_ds3
+  };
 
 endmodule

@@ -54,7 +54,7 @@ BEAT_FIELDS = [("fs", 1), ("row", 4), ("col", COL_W), ("slot", SLOT_W), ("soh", 
                ("pl", 1), ("j1", 1), ("data", 8), ("au_ais", 1), ("squelch", 1), ("renew", 1),
                ("mf_valid", 1), ("mf", 2), ("vc4_col", 9), ("vc4_row", 4), ("group", 2)]
 OUT_FIELDS = [("tu3", 1), ("tug3", TUG3_W), ("slip", 1), ("sts_valid", 1), ("sts_group", TUG3_W), ("sts_loss", 1),
-              ("gtb_e3", 16), ("gtb_ds3", 16)]
+              ("sts_slips", 8), ("gtb_e3", 16), ("gtb_ds3", 16)]
 # a status write follows the timing of its VC-3's first C-3 byte by this many cycles
 STATUS_LAT = 7
 
@@ -224,6 +224,8 @@ class Bench:
         self.appear = {}
         self.status = []
         self.written = 0
+        self.slips = {}
+        self.new_paths = {}
         self.last_slot = None
         self.hold = 0
 
@@ -393,7 +395,14 @@ def collect(bench, errors):
             continue
         low = unpack(OUT_FIELDS, word & ((1 << (sum(w for _, w in OUT_FIELDS))) - 1))
         if low["sts_valid"]:
-            bench.status.append((o, low["sts_group"], low["sts_loss"]))
+            bench.status.append((o, low["sts_group"], low["sts_loss"], low["sts_slips"]))
+        if low["slip"]:
+            # the pulse follows the timing of its byte by the status latency
+            fpos = (o - STATUS_LAT) % FRAME
+            col = fpos % COLS
+            vcol = (col - SOH_COLS) // N
+            t = 3 * (col % N) + (vcol - 3) % 3 if col >= SOH_COLS and vcol >= 3 else None
+            bench.slips.setdefault(t, []).append(o - STATUS_LAT)
         for kind, name in (("E3", "gtb_e3"), ("DS3", "gtb_ds3")):
             if low[name] != gtb(kind, o) & 0xFFFF:
                 errors.append(f"cycle {o}: {name} {low[name]} expected {gtb(kind, o) & 0xFFFF}")
@@ -422,8 +431,6 @@ def collect(bench, errors):
         tu3 = bench.cfg_frames.get(frame, {}).get(t, (0, None))[0]
         if low["tug3"] != t or low["tu3"] != int(bool(tu3)):
             errors.append(f"cycle {o}: TUG-3 {low['tug3']} tu3 {low['tu3']}, expected {t} {int(bool(tu3))}")
-        if low["slip"]:
-            errors.append(f"cycle {o}: slip")
         tug[t].setdefault(frame, {})[(row, j)] = (b["data"], c)
     return tug
 
@@ -452,6 +459,8 @@ def pointer_check(bench, t, frames, errors):
         now = equipped(bench, t, f)
         new = not before[0] or (now is not None and (equipped(bench, t, f - 1) != now or before[2] != cfg[2]))
         want_ndf = 0b1001 if new else 0b0110
+        if new:
+            bench.new_paths.setdefault(t, set()).add(f)
         if ndf != want_ndf or ss != 0b10 or ptr != TU3_PTR or h3 != 0:
             errors.append(f"TUG-3 {t} frame {f}: H1 {h1:#x} H2 {h2:#x} H3 {h3:#x}, NDF expected {want_ndf:04b}")
         for r in range(3, 9):
@@ -531,8 +540,9 @@ def stop_loss(src, stop, loss_rotations=4):
 
 
 def status_check(bench, t, vcs, expect, errors):
-    """One status write for every equipped VC-3 at its first decision, with the loss that EXPECT gives."""
-    writes = {o: (g, loss) for o, g, loss in bench.status}
+    """One status write for every equipped VC-3 at its first decision, with the loss that EXPECT gives and
+    the slips of the TUG-3 since its path started."""
+    writes = {o: (g, loss, slips) for o, g, loss, slips in bench.status}
     checked = 0
     for vc in vcs:
         group = equipped(bench, t, vc.frame)
@@ -548,7 +558,17 @@ def status_check(bench, t, vcs, expect, errors):
             checked += 1
             if writes[at][1] != want:
                 errors.append(f"TUG-3 {t} frame {vc.frame}: status loss {writes[at][1]}, expected {want}")
+        start = max(f for f in bench.new_paths.get(t, {0}) if f <= vc.frame) * FRAME
+        slips = len([c for c in bench.slips.get(t, []) if start <= c < vc.cycles[1]])
+        if writes[at][2] != slips % 256:
+            errors.append(f"TUG-3 {t} frame {vc.frame}: status slips {writes[at][2]}, expected {slips}")
     return checked
+
+
+def slip_check(bench, errors, allowed=()):
+    for t, cycles in bench.slips.items():
+        if t not in allowed:
+            errors.append(f"TUG-3 {t}: slips in cycles {cycles[:8]}")
 
 
 def first_restart(src, vcs, since):
@@ -728,6 +748,7 @@ async def c3_traffic(dut):
     poh_check(bench, 2, vcs, errors)
     if len(vcs) < 10:
         errors.append("too few unequipped VC-3s")
+    slip_check(bench, errors)
     if bench.written != len(bench.status):
         errors.append(f"{len(bench.status) - bench.written} status writes for no equipped VC-3")
     report(dut, errors)
@@ -735,13 +756,15 @@ async def c3_traffic(dut):
 
 @cocotb.test()
 async def c3_equip(dut):
-    """E3 at +20 ppm and DS3 at 0 ppm, a TU-3 equipped late, a DS3 loss, 64-byte traces."""
+    """E3 at +20 ppm and DS3 at 0 ppm, a TU-3 equipped late, a DS3 loss, 64-byte traces, and an E3 at
+    +25,000 ppm, beyond the justification range, whose overflows are counted."""
     assert N == 1
-    modes = {0: "DS3", 1: "E1", 2: "E3"}
-    tribs = {0: Trib("DS3", 0.0, 200.0, 21), 2: Trib("E3", 20.0, 3.5, 22)}
+    modes = {0: "DS3", 1: "E3", 2: "E3"}
+    tribs = {0: Trib("DS3", 0.0, 200.0, 21), 1: Trib("E3", 25000.0, 77.0, 23), 2: Trib("E3", 20.0, 3.5, 22)}
     bench = await start(dut, 9, modes, tribs, len64=1)
     bench.set_cfg(0, 1, 2)
     bench.set_cfg(1, 1, None)
+    bench.set_cfg(2, 1, 1)
     bench.at(8 * FRAME - 500, lambda b: b.set_cfg(1, 1, 0))
     stop = (11 * FRAME + 300, 13 * FRAME - 130)
     tribs[0].stop = stop
@@ -766,6 +789,13 @@ async def c3_equip(dut):
                       f"expected {want}")
     status_check(bench, 1, vcs, stop_loss(tribs[0], stop), errors)
     status_check(bench, 0, pointer_check(bench, 0, tug[0], []), lambda c: lost(tribs[2], c, 0), errors)
+    vcs = pointer_check(bench, 2, tug[2], errors)
+    poh_check(bench, 2, vcs, errors)
+    status_check(bench, 2, vcs, lambda c: lost(tribs[1], c, 0), errors)
+    slip_check(bench, errors, allowed=(2,))
+    dut._log.info(f"fast E3: slips in cycles {bench.slips.get(2, [])}")
+    if len(bench.slips.get(2, [])) < 2:
+        errors.append(f"the fast E3 slipped {len(bench.slips.get(2, []))} times, expected at least 2")
     if bench.written != len(bench.status):
         errors.append(f"{len(bench.status) - bench.written} status writes for no equipped VC-3")
     report(dut, errors)
@@ -861,6 +891,7 @@ async def c3_modes(dut):
             return lost(src, cycle, 0)
 
         status_check(bench, t, vcs, expect, errors)
+    slip_check(bench, errors)
     if bench.written != len(bench.status):
         errors.append(f"{len(bench.status) - bench.written} status writes for no equipped VC-3")
     report(dut, errors)

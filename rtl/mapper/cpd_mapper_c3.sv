@@ -3,7 +3,8 @@ module cpd_mapper_c3
 #(
     parameter int unsigned WCNT_W = 10,
     parameter int unsigned WORDS  = 16,
-    parameter int unsigned RD_W   = WCNT_W + 3
+    parameter int unsigned RD_W   = WCNT_W + 3,
+    parameter int unsigned SLIP_W = 8
 ) (
     input  logic                                      clk,
     input  logic                                      rst_n,
@@ -38,7 +39,8 @@ module cpd_mapper_c3
     output logic                                      slip_o,
     output logic                                      sts_valid_o,
     output logic             [TUG3_W-1:0]             sts_group_o,
-    output logic                                      sts_loss_o
+    output logic                                      sts_loss_o,
+    output logic             [SLIP_W-1:0]             sts_slips_o
 );
 
   localparam int unsigned LOG2N = (N > 1) ? $clog2(N) : 0;
@@ -101,10 +103,11 @@ module cpd_mapper_c3
 
   // per-TUG-3 read side
   typedef struct packed {
-    logic [RD_W-1:0] rd;
-    logic [1:0]      sdata;
-    logic            ais;
-    logic            starved;
+    logic [RD_W-1:0]   rd;
+    logic [1:0]        sdata;
+    logic              ais;
+    logic              starved;
+    logic [SLIP_W-1:0] slips;
   } c3_state_t;
 
   typedef struct packed {
@@ -475,7 +478,10 @@ module cpd_mapper_c3
     s6_slip = 1'b0;
     s6_skip = 1'b0;
 
-    if (s6_path_start) s6_next.ais = 1'b1;
+    if (s6_path_start) begin
+      s6_next.ais   = 1'b1;
+      s6_next.slips = '0;
+    end
 
     case (s6.kind)
       K_NONE: s6_data = 8'h00;
@@ -522,6 +528,8 @@ module cpd_mapper_c3
         end
       end
     endcase
+
+    if (s6_slip) s6_next.slips = s6_st.slips + 1'b1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -542,11 +550,13 @@ module cpd_mapper_c3
       sts_valid_o <= 1'b0;
       sts_group_o <= '0;
       sts_loss_o  <= 1'b0;
+      sts_slips_o <= '0;
     end else begin
       slip_o                <= s6_slip;
       sts_valid_o           <= s6.eq && s6.decide && (s6.p.row == '0);
       sts_group_o           <= s6.group;
       sts_loss_o            <= s6_loss || !s6_mode_ok;
+      sts_slips_o           <= s6_st.slips;
       s7                    <= '0;
       s7.beat.pos           <= s6.p.pos;
       s7.beat.soh           <= s6.p.soh;

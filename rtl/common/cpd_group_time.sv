@@ -48,9 +48,9 @@ module cpd_group_time
   assign gtb_ds3_o = ds3_q;
 
 `ifndef SYNTHESIS
-  cpd_gtb_e3_acc_range :
+  a_gtb_e3_acc_range :
   assert property (@(posedge clk) disable iff (!rst_n) int'(e3_acc_q) < int'(GTB_MOD));
-  cpd_gtb_ds3_acc_range :
+  a_gtb_ds3_acc_range :
   assert property (@(posedge clk) disable iff (!rst_n) int'(ds3_acc_q) < int'(GTB_MOD));
 `endif
 

@@ -596,26 +596,26 @@ module cpd_mapper_c3
   end
 
   // the read pointer that addressed the store is still the one in the state when the byte is built
-  cpd_c3_rd_stable :
+  a_c3_rd_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (s6.eq && !s6.decide && (s6.kind >= K_R)) |-> (s6_rd_read == s6_st.rd));
 
-  cpd_c3_tug3_range :
+  a_c3_tug3_range :
   assert property (@(posedge clk) disable iff (!rst_n) s6.p.tug |-> (int'(s6.p.t) < int'(TUG3S)));
 
-  cpd_c3_column_range :
+  a_c3_column_range :
   assert property (@(posedge clk) disable iff (!rst_n) s6.p.tug |-> (int'(s6.p.j) < int'(TUG3_COLS)));
 
-  cpd_c3_decide_no_data :
+  a_c3_decide_no_data :
   assert property (@(posedge clk) disable iff (!rst_n) s6.decide |-> (s6.kind == K_R));
 
-  cpd_c3_overhead_kind :
+  a_c3_overhead_kind :
   assert property (@(posedge clk) disable iff (!rst_n) s6.p.tug |-> (s6_oh == (s6.kind == K_OH)));
 
-  cpd_c3_slip_on_read :
+  a_c3_slip_on_read :
   assert property (@(posedge clk) disable iff (!rst_n) s6_slip |-> (s6.eq && (s6_count != '0)));
 
-  cpd_c3_outputs_known :
+  a_c3_outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {grp_rd_en_o, j1_rd_en_o, slip_o, sts_valid_o}
   ));

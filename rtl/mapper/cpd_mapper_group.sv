@@ -448,19 +448,19 @@ module cpd_mapper_group
     else $fatal(1, "the group store needs a power of two of at least four words");
   end
 
-  cpd_group_one_store_write :
+  a_group_one_store_write :
   assert property (@(posedge clk) disable iff (!rst_n) !(store_we_lo && store_we_hi));
 
-  cpd_group_first_known :
+  a_group_first_known :
   assert property (@(posedge clk) disable iff (!rst_n) v1_q && !v1_first_q |-> work_valid_q);
 
-  cpd_group_pass_range :
+  a_group_pass_range :
   assert property (@(posedge clk) disable iff (!rst_n) v1_q |-> (int'(v1_group_q) < int'(TRIB_GROUPS)));
 
-  cpd_group_take_mode :
+  a_group_take_mode :
   assert property (@(posedge clk) disable iff (!rst_n) take |-> (work_base.mode inside {TRIB_E3, TRIB_DS3}));
 
-  cpd_group_read_known :
+  a_group_read_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(rd_en_i));
 `endif
 

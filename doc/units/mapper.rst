@@ -349,11 +349,12 @@ the read pattern. Measured by ``python3 -m pytest -q -s dv/unit/test_mapper.py -
 E3 and DS3 add path
 -------------------
 
-A group of 21 bus slots in E3 or DS3 mode is mapped by three blocks beside the E1 path. ``cpd_group_time``
+A group of 21 bus slots in E3 or DS3 mode is mapped by four blocks beside the E1 path. ``cpd_group_time``
 makes the two group time bases. The group engine (``cpd_mapper_group``) takes the group's byte stream off the
-ingress bus into a store of its own. The C-3 builder (``cpd_mapper_c3``) maps each stream into a C-3, adds the
-VC-3 overhead and the TU-3 pointer, and gives the TUG-3 byte of every VC-4 position with the latency
-``MAP_LAT`` of the E1 builder, so the TUG-3 multiplexer can take each TUG-3 from either builder.
+ingress bus into a store of its own. The C-3 builder (``cpd_mapper_c3``) maps each stream into a C-3 and gives
+the TUG-3 byte of every VC-4 position with the latency ``MAP_LAT`` of the E1 builder, so the TUG-3 multiplexer
+can take each TUG-3 from either builder. Its overhead block (``cpd_mapper_c3_poh``) writes the TU-3 pointer
+column and the VC-3 POH and holds the path identity and B3 of each TUG-3.
 
 Group time bases
 ~~~~~~~~~~~~~~~~
@@ -372,17 +373,23 @@ the first cycle of a pass, held in registers through the pass and written back a
 pass. A pass of the same group that follows directly, as after a break, keeps the registers. A visit that the
 sequence rule ignores delivers no byte, but it still belongs to the pass.
 
-A commit marks every group. A marked group takes its mode from ``mode_i`` at the first cycle of its next pass.
-A change of mode restarts the group lost with its write count kept. A pass without a byte is counted when the
-group's next pass is loaded, and ``loss_rotations_i`` such passes in a row declare the group lost. Loss clears
-when 16 bytes have arrived after it. Every group starts lost after reset.
+``commit_i`` is asserted in the cycle of the frame start at which a commit takes effect, and ``mode_i``
+holds the new modes from that cycle on. The commit marks every group, and a marked group takes its mode from
+``mode_i`` at the first cycle of its next pass, so a pass that begins in the commit cycle already runs in the
+new mode and a pass in progress finishes in the old one. A change of mode restarts the group lost with its
+write count kept.
+
+A pass without a byte is counted when the group's next pass is loaded, and ``loss_rotations_i`` such passes
+in a row declare the group lost. Loss clears when 48 bytes have arrived after it was declared or after the
+change of mode. The 48 bytes are 384 bits, which covers the 288-bit centre and the byte in flight, so the
+re-centre that ends the AIS reads only bytes that arrived after the loss. Every group starts lost after reset.
 
 Bytes are packed into 64-bit words as on the E1 side. The store holds 16 words per group, even words in one RAM
 and odd words in the other, so the two bytes at the read position are always read in one cycle. With W bytes
-written, bytes 8 floor(W / 8) - 120 to W - 1 are held. The published entry (write count, last stamp, loss,
-fresh count and unfinished word) is written at every visit of the group. A byte offered in cycle v can be read
-for every C-3 byte that ``tm_i`` presents in cycle v - 3 or later. After reset the engine clears its RAMs for
-3N cycles and ignores the bus meanwhile.
+written, bytes 8 floor(W / 8) - 120 to W - 1 are held. The published entry (mode, write count, last stamp,
+loss and unfinished word) is written at every visit of the group. A byte offered in cycle v can be read for
+every C-3 byte that ``tm_i`` presents in cycle v - 3 or later. After reset the engine clears its RAMs for 3N
+cycles and ignores the bus meanwhile.
 
 .. list-table::
    :header-rows: 1
@@ -395,14 +402,14 @@ for every C-3 byte that ``tm_i`` presents in cycle v - 3 or later. After reset t
      - Passes without a byte that declare loss
    * - ``mode_i``, ``commit_i``
      - in
-     - Mode of each group, and the commit that makes the groups take it
+     - Mode of each group, and the frame start at which the groups take it
    * - ``trib_slot_i``, ``trib_valid_i``, ``trib_data_i``, ``trib_stamp_i``
      - in
      - Tributary ingress visit
    * - ``rd_en_i``, ``rd_group_i``, ``rd_byte_i``
      - in
      - Builder read of a group at a byte position
-   * - ``rd_wcnt_o``, ``rd_stamp_o``, ``rd_loss_o``, ``rd_fresh_o``, ``rd_window_o``
+   * - ``rd_mode_o``, ``rd_wcnt_o``, ``rd_stamp_o``, ``rd_loss_o``, ``rd_window_o``
      - out
      - Published entry and the two bytes from the read position, one cycle after the read
 
@@ -453,25 +460,33 @@ e >= 0. An E3 sends S1 and S2 as data when e > 8, neither when e < -8, and S2 al
 covers a byte that waits a whole rotation for its visit (about 193 DS3 bits) and the dip of a row, and the
 store holds 120 bytes, far more than the centre needs.
 
-The state of each TUG-3 (read position, decisions of the subframe, AIS, starvation, path identity and B3)
-sits in registers, because at N = 1 the same TUG-3 comes back every third cycle. The read position is taken
-two stages before the byte is built, which is one cycle after the write of the previous byte of that TUG-3.
-Decisions and re-centres only happen at fixed stuff bytes, so the position that addressed the store is
-still valid when the byte is built.
+The read state of each TUG-3 (read position, decisions of the subframe, AIS, starvation and slip count) and
+the overhead block's path identity and B3 sit in registers, because at N = 1 the same TUG-3 comes back every
+third cycle. The read position is taken two stages before the byte is built, which is one cycle after the
+write of the previous byte of that TUG-3. Decisions and re-centres only happen at fixed stuff bytes, so the
+position that addressed the store is still valid when the byte is built.
 
 Loss, unequipped and slips
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Loss is sampled at each decision. A lost group sends all ones in its data bits with the nominal
 opportunities (S2 of each E3 subframe, S of DS3 rows 2, 5 and 8), which gives 4,296 and 5,592 bits per C-3,
-and a valid POH. A path in AIS restarts at the first decision of a VC-3 at which the group is not lost and
-holds at least 48 fresh bytes, and the read position is then set 288 bits behind the arrived bit count
-8 (W - 1) + round(D / 16). A newly equipped TU-3 starts in AIS. The 48 bytes keep the re-centre on bytes that
-arrived after the loss, since the 16 that clear the loss hold only 128 bits.
+and a valid POH. A newly equipped TU-3, and one whose group or rate changes, starts in AIS. A path in AIS
+restarts at the first decision of a VC-3 at which the group is not lost and its published mode is the rate
+of the path, and the read position is then set 288 bits behind the arrived bit count 8 (W - 1) + round(D / 16).
+The builder takes a new mode at its frame start, but the engine takes it at the group's first pass after the
+commit, up to a rotation later, so the mode check keeps a new path from restarting on the old mode's entry.
+A running path whose entry shows another mode goes to AIS as on loss.
 
 An underflow sends ones in the byte's data bits and keeps the read position, and it counts once per episode
 unless D >= 3584, which means that the tributary has stopped. An overflow sends ones in that byte and moves the
-read position to the centre. Each slip pulses ``slip_o``.
+read position to the centre. Each slip pulses ``slip_o`` and increments the path's slip count, which starts at
+0 when the path starts.
+
+At the first decision of every equipped VC-3 the builder writes the status of its group, 7 cycles after
+``tm_i`` presents that byte. ``sts_loss_o`` is set while the group is lost or its entry shows another mode,
+and ``sts_slips_o`` is the path's slip count modulo 256. The status gives entry 21g of ``TBL_MAPPER`` for a
+group in E3 or DS3 mode, in the layout of the E1 entry.
 
 .. list-table::
    :header-rows: 1
@@ -506,15 +521,20 @@ read position to the centre. Each slip pulses ``slip_o``.
    * - ``slip_o``
      - out
      - Pulse on a store slip
+   * - ``sts_valid_o``, ``sts_group_o``, ``sts_loss_o``, ``sts_slips_o``
+     - out
+     - Status write of a group, once per frame
 
 Verification of the E3 and DS3 path
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``dv/unit/test_mapper_c3.py`` drives the three blocks through ``dv/unit/cpd_mapper_c3_tb.sv``, which answers
+``dv/unit/test_mapper_c3.py`` drives the four blocks through ``dv/unit/cpd_mapper_c3_tb.sv``, which answers
 the trace read from a fixed function of group and position. The test generates each tributary on its own
 clock, stamps every byte from its first bit, offers it at a random allowed visit after its last bit and obeys
-the sequence rule. It parses ``beat_o`` with its own pointer interpreter and C-3 demapper and checks every bit
-against the source.
+the sequence rule. It keeps its own visit count and pass boundaries, parses ``beat_o`` with its own pointer
+interpreter and C-3 demapper and checks every bit against the source. It expects a group to be lost until 48
+of its bytes can be seen at a decision and to restart at the first VC-3 whose first decision sees them, and it
+checks every status write against that rule and against the slip pulses of the TUG-3.
 
 .. list-table::
    :header-rows: 1
@@ -528,9 +548,17 @@ against the source.
        in order, each decision against the fill rule, true fill within 2 bits of the centre, equal control
        bits, zero fixed bits, pointer and NDF, fixed stuff, J1, B3, C2, G1 through a change, an unequipped
        TU-3 that later becomes TUG-2-structured, slot breaks on a first and a last visit, an E3 stop with AIS
-       at the nominal rate and a restart on fresh bytes at a VC-3 start, and both time bases every cycle and
-       over every frame
+       at the nominal rate and a restart on fresh bytes at the first VC-3 allowed, a status write that sees
+       between 16 and 48 fresh bytes and reports loss, and both time bases every cycle and over every frame
    * - ``test_mapper_c3_equip``
      - N = 1, 16 frames
      - E3 at +20 ppm and DS3 at 0 ppm with 64-byte traces, a DS3 equipped in frame 8 with NDF and a re-centred
-       first VC-3, and a DS3 stop with the DS3 nominal rows in its AIS
+       first VC-3, a DS3 stop with the DS3 nominal rows in its AIS, and an E3 at +25,000 ppm whose two
+       overflows are counted in the status
+   * - ``test_mapper_c3_modes``
+     - N = 1, 28 frames
+     - 21 mode changes (E1 to E3, E3 to DS3 and DS3 to E1 in turn), each committed at a frame start that falls
+       at a different visit 0 to 20 of the changed group's pass. The bus skips a slot at the first visit of one
+       group and at the last visit of another, which moves the phase by one slot between the three runs of
+       seven frames. Every group is checked bit-exact in every frame, the changed group starts in AIS and
+       resumes at the first VC-3 allowed, and an E1-mode group sends an unequipped VC-3

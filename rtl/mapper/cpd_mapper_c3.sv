@@ -489,9 +489,8 @@ module cpd_mapper_c3
       default: begin
         if (s6.eq) begin
           if (s6.decide) begin
-            // a path in AIS restarts at a VC-3 start once the group's loss has cleared
-            // A commit reaches the group engine at the group's next pass, up to a rotation after the new
-            // path started here, so a restart also waits for the engine to publish the path's mode.
+            // a path in AIS restarts at a VC-3 start once its group is not lost and the engine entry shows
+            // the path's mode, which the engine takes up to a rotation after the path started here
             s6_next.sdata = s6.nominal;
             if (s6_st.ais) begin
               if ((s6.p.row == '0) && !s6_loss && s6_mode_ok) begin

@@ -887,7 +887,7 @@ async def c3_modes(dut):
                 errors.append(f"{name}: runs {[r[:2] for r in runs]}, expected {want}")
 
         def expect(cycle, g=g, ends=ends):
-            src = next(src for (start_frame, _, src), end in zip(segments[g], ends) if cycle // FRAME < end)
+            src = next(src for (_, _, src), end in zip(segments[g], ends) if cycle // FRAME < end)
             return lost(src, cycle, 0)
 
         status_check(bench, t, vcs, expect, errors)

@@ -2,41 +2,45 @@ module cpd_mapper_c3
   import cpd_pkg::*;
 #(
     parameter int unsigned WCNT_W = 10,
-    parameter int unsigned WORDS = 16,
-    parameter int unsigned FRESH_W = 6,
-    parameter int unsigned RD_W = WCNT_W + 3
+    parameter int unsigned WORDS  = 16,
+    parameter int unsigned RD_W   = WCNT_W + 3,
+    parameter int unsigned SLIP_W = 8
 ) (
-    input  logic                                       clk,
-    input  logic                                       rst_n,
+    input  logic                                      clk,
+    input  logic                                      rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
     // only position, multiframe phase and frame count of the timing are used
-    input  cpd_tx_time_t                               tm_i,
+    input  cpd_tx_time_t                              tm_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  ttb_t                                       gtb_e3_i,
-    input  ttb_t                                       gtb_ds3_i,
-    input  cpd_tug3_struct_e [  TUG3S-1:0]             tug3_struct_i,
-    input  logic             [  TUG3S-1:0]             add_valid_i,
-    input  logic             [  TUG3S-1:0][TUG3_W-1:0] add_group_i,
-    input  cpd_trib_mode_e   [  TUG3S-1:0]             add_mode_i,
-    input  logic                                       j1_len64_i,
-    input  logic             [  TUG3S-1:0][       3:0] g1_rei_i,
-    input  logic             [  TUG3S-1:0]             g1_rdi_i,
-    output logic                                       grp_rd_en_o,
-    output logic             [ TUG3_W-1:0]             grp_rd_group_o,
-    output logic             [ WCNT_W-1:0]             grp_rd_byte_o,
-    input  logic             [ WCNT_W-1:0]             grp_wcnt_i,
-    input  stamp_t                                     grp_stamp_i,
-    input  logic                                       grp_loss_i,
-    input  logic             [FRESH_W-1:0]             grp_fresh_i,
-    input  logic             [       15:0]             grp_window_i,
-    output logic                                       j1_rd_en_o,
-    output logic             [ TUG3_W-1:0]             j1_rd_group_o,
-    output logic             [        5:0]             j1_rd_pos_o,
-    input  byte_t                                      j1_rd_data_i,
-    output cpd_tx_beat_t                               beat_o,
-    output logic                                       tu3_o,
-    output tug3_t                                      tug3_o,
-    output logic                                       slip_o
+    input  ttb_t                                      gtb_e3_i,
+    input  ttb_t                                      gtb_ds3_i,
+    input  cpd_tug3_struct_e [ TUG3S-1:0]             tug3_struct_i,
+    input  logic             [ TUG3S-1:0]             add_valid_i,
+    input  logic             [ TUG3S-1:0][TUG3_W-1:0] add_group_i,
+    input  cpd_trib_mode_e   [ TUG3S-1:0]             add_mode_i,
+    input  logic                                      j1_len64_i,
+    input  logic             [ TUG3S-1:0][       3:0] g1_rei_i,
+    input  logic             [ TUG3S-1:0]             g1_rdi_i,
+    output logic                                      grp_rd_en_o,
+    output logic             [TUG3_W-1:0]             grp_rd_group_o,
+    output logic             [WCNT_W-1:0]             grp_rd_byte_o,
+    input  logic             [WCNT_W-1:0]             grp_wcnt_i,
+    input  stamp_t                                    grp_stamp_i,
+    input  logic                                      grp_loss_i,
+    input  cpd_trib_mode_e                            grp_mode_i,
+    input  logic             [      15:0]             grp_window_i,
+    output logic                                      j1_rd_en_o,
+    output logic             [TUG3_W-1:0]             j1_rd_group_o,
+    output logic             [       5:0]             j1_rd_pos_o,
+    input  byte_t                                     j1_rd_data_i,
+    output cpd_tx_beat_t                              beat_o,
+    output logic                                      tu3_o,
+    output tug3_t                                     tug3_o,
+    output logic                                      slip_o,
+    output logic                                      sts_valid_o,
+    output logic             [TUG3_W-1:0]             sts_group_o,
+    output logic                                      sts_loss_o,
+    output logic             [SLIP_W-1:0]             sts_slips_o
 );
 
   localparam int unsigned LOG2N = (N > 1) ? $clog2(N) : 0;
@@ -45,31 +49,18 @@ module cpd_mapper_c3
   localparam int unsigned FILL_W = WCNT_W + 7;
   localparam int unsigned DELTA_W = 12;
 
-  // fixed TU-3 pointer, J1 in row 0 next to the pointer column
-  localparam logic [TU3_PTR_W-1:0] TU_PTR = TU3_PTR_W'(TU3_ALIGNED_PTR);
-  localparam logic [1:0] TU3_SS = 2'b10;
-
   // store centre at the decision, in bits and in sixteenths of a UI
   localparam int unsigned CENTRE_BITS = 288;
   localparam int unsigned CENTRE16 = CENTRE_BITS * 16;
   localparam int unsigned BAND16 = 8;
   localparam int unsigned DELTA_MAX = 4095;
   localparam int unsigned STARVE16 = 3584;
-  localparam int unsigned RECENTRE_FRESH = 48;
 
   typedef logic [TUG3_W-1:0] group_t;
 
   typedef enum logic [4:0] {
     K_NONE,
-    K_H1,
-    K_H2,
-    K_H3,
-    K_STUFF,
-    K_J1,
-    K_B3,
-    K_C2,
-    K_G1,
-    K_POH_ZERO,
+    K_OH,
     K_R,
     K_I,
     K_X,
@@ -110,18 +101,13 @@ module cpd_mapper_c3
     logic       rdi;
   } c3_ctx_t;
 
-  // per-TUG-3 builder state
+  // per-TUG-3 read side
   typedef struct packed {
-    logic            tu3;
-    logic            used;
-    group_t          group;
-    logic            ds3;
-    logic [RD_W-1:0] rd;
-    logic [1:0]      sdata;
-    logic            ais;
-    logic            starved;
-    byte_t           b3_acc;
-    byte_t           b3_prev;
+    logic [RD_W-1:0]   rd;
+    logic [1:0]        sdata;
+    logic              ais;
+    logic              starved;
+    logic [SLIP_W-1:0] slips;
   } c3_state_t;
 
   typedef struct packed {
@@ -310,26 +296,7 @@ module cpd_mapper_c3
     s2_ctx.rei   = g1_rei_i[s2.t];
     s2_ctx.rdi   = g1_rdi_i[s2.t];
     s2_ctx.kind  = K_NONE;
-    if (s2.tug) begin
-      if (s2.j == 7'd0) begin
-        case (s2.row)
-          4'd0:    s2_ctx.kind = K_H1;
-          4'd1:    s2_ctx.kind = K_H2;
-          4'd2:    s2_ctx.kind = K_H3;
-          default: s2_ctx.kind = K_STUFF;
-        endcase
-      end else if (s2.j == 7'd1) begin
-        case (s2.row)
-          4'd0:    s2_ctx.kind = K_J1;
-          4'd1:    s2_ctx.kind = K_B3;
-          4'd2:    s2_ctx.kind = K_C2;
-          4'd3:    s2_ctx.kind = K_G1;
-          default: s2_ctx.kind = K_POH_ZERO;
-        endcase
-      end else begin
-        s2_ctx.kind = s2_c3_kind;
-      end
-    end
+    if (s2.tug) s2_ctx.kind = (s2.j < 7'd2) ? K_OH : s2_c3_kind;
     // every row opens a DS3 subframe and every third row an E3 one, each with an R byte
     s2_ctx.decide  = s2.tug && (s2.j == 7'd2) && (s2_ctx.ds3 || s2_first_row);
     s2_ctx.nominal = s2_ctx.ds3 ? {1'b0, s2_last_row} : 2'b01;
@@ -373,7 +340,7 @@ module cpd_mapper_c3
   assign grp_rd_en_o    = s4.eq && s4_c3;
   assign grp_rd_group_o = s4.group;
   assign grp_rd_byte_o  = s4_rd_now[RD_W-1:3];
-  assign j1_rd_en_o     = s4.eq && (s4.kind == K_J1);
+  assign j1_rd_en_o     = s4.eq && (s4.p.j == 7'd1) && (s4.p.row == '0);
   assign j1_rd_group_o  = s4.group;
   assign j1_rd_pos_o    = s4.p.trace & (cfg_len64_q ? 6'd63 : 6'd15);
 
@@ -428,7 +395,7 @@ module cpd_mapper_c3
   logic                 s6_under;
   logic                 s6_over;
   logic                 s6_loss;
-  logic                 s6_fresh_ok;
+  logic                 s6_mode_ok;
   logic                 s6_starving;
   byte_t                s6_bits;
   byte_t                s6_j1;
@@ -442,7 +409,7 @@ module cpd_mapper_c3
       s6_under     <= 1'b0;
       s6_over      <= 1'b0;
       s6_loss      <= 1'b0;
-      s6_fresh_ok  <= 1'b0;
+      s6_mode_ok   <= 1'b0;
       s6_starving  <= 1'b0;
       s6_bits      <= '0;
       s6_j1        <= '0;
@@ -454,7 +421,7 @@ module cpd_mapper_c3
       s6_under     <= s5_fill[RD_W-1] || (s5_fill < RD_W'(s5_need));
       s6_over      <= s5_lag[WCNT_W-1];
       s6_loss      <= grp_loss_i;
-      s6_fresh_ok  <= (grp_fresh_i >= FRESH_W'(RECENTRE_FRESH));
+      s6_mode_ok   <= (grp_mode_i == (s5.ds3 ? TRIB_DS3 : TRIB_E3));
       s6_starving  <= (s5_delta >= DELTA_W'(STARVE16));
       s6_bits      <= grp_window_i[15-s5_rd[2:0]-:8];
       s6_j1        <= j1_rd_data_i;
@@ -469,8 +436,9 @@ module cpd_mapper_c3
   logic                   s6_less;
   logic      [       1:0] s6_decision;
   logic      [       3:0] s6_count;
-  logic                   s6_new_path;
-  logic                   s6_appear;
+  logic                   s6_oh;
+  byte_t                  s6_oh_data;
+  logic                   s6_path_start;
   logic                   s6_slip;
   logic                   s6_skip;
   byte_t                  s6_data;
@@ -481,8 +449,28 @@ module cpd_mapper_c3
   assign s6_less = s6_err[FILL_W-1] && (s6_err < (FILL_W'(0) - FILL_W'(BAND16)));
   assign s6_decision = s6.ds3 ? {1'b0, !s6_err[FILL_W-1]} : {s6_more, !s6_less};
   assign s6_count = kind_count(s6.kind, s6_st.sdata);
-  assign s6_new_path = s6.eq && (!s6_st.used || (s6_st.group != s6.group) || (s6_st.ds3 != s6.ds3));
-  assign s6_appear = s6.tu3 && !s6_st.tu3;
+
+  cpd_mapper_c3_poh #(
+      .TUG3_COL_W(TUG3_COL_W)
+  ) u_poh (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .tug_i       (s6.p.tug),
+      .tug3_i      (s6.p.t),
+      .row_i       (s6.p.row),
+      .col_i       (s6.p.j),
+      .tu3_i       (s6.tu3),
+      .eq_i        (s6.eq),
+      .group_i     (s6.group),
+      .ds3_i       (s6.ds3),
+      .trace_i     (s6_j1),
+      .rei_i       (s6.rei),
+      .rdi_i       (s6.rdi),
+      .data_i      (s6_data),
+      .oh_o        (s6_oh),
+      .oh_data_o   (s6_oh_data),
+      .path_start_o(s6_path_start)
+  );
 
   always_comb begin
     s6_next = s6_st;
@@ -490,36 +478,27 @@ module cpd_mapper_c3
     s6_slip = 1'b0;
     s6_skip = 1'b0;
 
+    if (s6_path_start) begin
+      s6_next.ais   = 1'b1;
+      s6_next.slips = '0;
+    end
+
     case (s6.kind)
-      K_H1: begin
-        s6_data       = {(s6_new_path || s6_appear) ? NDF_ENABLE : NDF_NORMAL, TU3_SS, TU_PTR[9:8]};
-        s6_next.tu3   = s6.tu3;
-        s6_next.used  = s6.eq;
-        s6_next.group = s6.group;
-        s6_next.ds3   = s6.ds3;
-        if (s6_new_path) s6_next.ais = 1'b1;
-      end
-      K_H2: s6_data = TU_PTR[7:0];
-      K_H3: s6_data = 8'h00;
-      K_STUFF: s6_data = FIXED_STUFF;
-      K_J1: s6_data = s6.eq ? s6_j1 : 8'h00;
-      K_B3: s6_data = s6_st.b3_prev;
-      K_C2: s6_data = s6.eq ? C2_ASYNC_C3 : C2_UNEQ;
-      K_G1: s6_data = s6.eq ? {s6.rei, s6.rdi, 3'b000} : 8'h00;
-      K_POH_ZERO: s6_data = 8'h00;
       K_NONE: s6_data = 8'h00;
+      K_OH:   s6_data = s6_oh_data;
       default: begin
         if (s6.eq) begin
           if (s6.decide) begin
-            // a path in AIS restarts at a VC-3 start, once its store holds enough fresh bytes to fill the centre
+            // a path in AIS restarts at a VC-3 start once its group is not lost and the engine entry shows
+            // the path's mode, which the engine takes up to a rotation after the path started here
             s6_next.sdata = s6.nominal;
             if (s6_st.ais) begin
-              if ((s6.p.row == '0) && !s6_loss && s6_fresh_ok) begin
+              if ((s6.p.row == '0) && !s6_loss && s6_mode_ok) begin
                 s6_next.rd      = s6_rd_centre;
                 s6_next.ais     = 1'b0;
                 s6_next.starved = 1'b0;
               end
-            end else if (s6_loss) begin
+            end else if (s6_loss || !s6_mode_ok) begin
               s6_next.ais = 1'b1;
             end else begin
               s6_next.sdata = s6_decision;
@@ -549,15 +528,7 @@ module cpd_mapper_c3
       end
     endcase
 
-    if (!s6.tu3) begin
-      s6_next.b3_prev = '0;
-      s6_next.b3_acc  = '0;
-    end else if (s6.kind == K_J1) begin
-      s6_next.b3_prev = s6_st.b3_acc;
-      s6_next.b3_acc  = s6_data;
-    end else if (s6.kind >= K_J1) begin
-      s6_next.b3_acc = s6_st.b3_acc ^ s6_data;
-    end
+    if (s6_slip) s6_next.slips = s6_st.slips + 1'b1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -573,10 +544,18 @@ module cpd_mapper_c3
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s7     <= '0;
-      slip_o <= 1'b0;
+      s7          <= '0;
+      slip_o      <= 1'b0;
+      sts_valid_o <= 1'b0;
+      sts_group_o <= '0;
+      sts_loss_o  <= 1'b0;
+      sts_slips_o <= '0;
     end else begin
       slip_o                <= s6_slip;
+      sts_valid_o           <= s6.eq && s6.decide && (s6.p.row == '0);
+      sts_group_o           <= s6.group;
+      sts_loss_o            <= s6_loss || !s6_mode_ok;
+      sts_slips_o           <= s6_st.slips;
       s7                    <= '0;
       s7.beat.pos           <= s6.p.pos;
       s7.beat.soh           <= s6.p.soh;
@@ -616,25 +595,28 @@ module cpd_mapper_c3
   end
 
   // the read pointer that addressed the store is still the one in the state when the byte is built
-  cpd_c3_rd_stable :
+  a_c3_rd_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (s6.eq && !s6.decide && (s6.kind >= K_R)) |-> (s6_rd_read == s6_st.rd));
 
-  cpd_c3_tug3_range :
+  a_c3_tug3_range :
   assert property (@(posedge clk) disable iff (!rst_n) s6.p.tug |-> (int'(s6.p.t) < int'(TUG3S)));
 
-  cpd_c3_column_range :
+  a_c3_column_range :
   assert property (@(posedge clk) disable iff (!rst_n) s6.p.tug |-> (int'(s6.p.j) < int'(TUG3_COLS)));
 
-  cpd_c3_decide_no_data :
+  a_c3_decide_no_data :
   assert property (@(posedge clk) disable iff (!rst_n) s6.decide |-> (s6.kind == K_R));
 
-  cpd_c3_slip_on_read :
+  a_c3_overhead_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) s6.p.tug |-> (s6_oh == (s6.kind == K_OH)));
+
+  a_c3_slip_on_read :
   assert property (@(posedge clk) disable iff (!rst_n) s6_slip |-> (s6.eq && (s6_count != '0)));
 
-  cpd_c3_outputs_known :
+  a_c3_outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {grp_rd_en_o, j1_rd_en_o, slip_o}
+      {grp_rd_en_o, j1_rd_en_o, slip_o, sts_valid_o}
   ));
 `endif
 

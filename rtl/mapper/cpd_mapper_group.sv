@@ -5,7 +5,7 @@ module cpd_mapper_group
     parameter int unsigned WORDS = 16,
     parameter int unsigned IDLE_W = 8,
     parameter int unsigned FRESH_W = 6,
-    parameter int unsigned FRESH_BYTES = 16,
+    parameter int unsigned FRESH_BYTES = 48,
     parameter int unsigned BREAK_HOLD = 3
 ) (
     input  logic                             clk,
@@ -23,7 +23,7 @@ module cpd_mapper_group
     output logic           [     WCNT_W-1:0] rd_wcnt_o,
     output stamp_t                           rd_stamp_o,
     output logic                             rd_loss_o,
-    output logic           [    FRESH_W-1:0] rd_fresh_o,
+    output cpd_trib_mode_e                   rd_mode_o,
     output logic           [           15:0] rd_window_o
 );
 
@@ -50,11 +50,11 @@ module cpd_mapper_group
 
   // published to the builder
   typedef struct packed {
-    logic [WCNT_W-1:0]  wcnt;
-    stamp_t             stamp;
-    logic               loss;
-    logic [FRESH_W-1:0] fresh;
-    logic [PART_W-1:0]  part;
+    cpd_trib_mode_e    mode;
+    logic [WCNT_W-1:0] wcnt;
+    stamp_t            stamp;
+    logic              loss;
+    logic [PART_W-1:0] part;
   } grp_pub_t;
 
   localparam int unsigned STATE_W = $bits(grp_state_t);
@@ -290,10 +290,11 @@ module cpd_mapper_group
   always_comb begin
     pub_reset      = '0;
     pub_reset.loss = 1'b1;
+    pub_reset.mode = TRIB_E1;
+    pub_new.mode   = work_new.mode;
     pub_new.wcnt   = work_new.wcnt;
     pub_new.stamp  = work_new.stamp;
     pub_new.loss   = work_new.loss;
-    pub_new.fresh  = work_new.fresh;
     pub_new.part   = work_new.part;
   end
 
@@ -419,7 +420,7 @@ module cpd_mapper_group
   assign rd_wcnt_o  = pub_read.wcnt;
   assign rd_stamp_o = pub_read.stamp;
   assign rd_loss_o  = pub_read.loss || rd_init_q;
-  assign rd_fresh_o = rd_init_q ? '0 : pub_read.fresh;
+  assign rd_mode_o  = rd_init_q ? TRIB_E1 : pub_read.mode;
 
   function automatic byte_t store_byte(logic [WCNT_W-1:0] index, logic [WCNT_W-4:0] open_word,
                                        logic [PART_W-1:0] part, logic [WORD_W-1:0] lo,
@@ -447,19 +448,19 @@ module cpd_mapper_group
     else $fatal(1, "the group store needs a power of two of at least four words");
   end
 
-  cpd_group_one_store_write :
+  a_group_one_store_write :
   assert property (@(posedge clk) disable iff (!rst_n) !(store_we_lo && store_we_hi));
 
-  cpd_group_first_known :
+  a_group_first_known :
   assert property (@(posedge clk) disable iff (!rst_n) v1_q && !v1_first_q |-> work_valid_q);
 
-  cpd_group_pass_range :
+  a_group_pass_range :
   assert property (@(posedge clk) disable iff (!rst_n) v1_q |-> (int'(v1_group_q) < int'(TRIB_GROUPS)));
 
-  cpd_group_take_mode :
+  a_group_take_mode :
   assert property (@(posedge clk) disable iff (!rst_n) take |-> (work_base.mode inside {TRIB_E3, TRIB_DS3}));
 
-  cpd_group_read_known :
+  a_group_read_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(rd_en_i));
 `endif
 

@@ -563,8 +563,10 @@ rule, and which of the allowed visits it uses is free.
 
 A group that offers no byte in ``mapper.loss_visits`` consecutive passes is declared lost, and a setting of 0
 declares loss at each pass without a byte. Its C-3 then carries all-ones at the nominal rate (see Add path).
-Loss clears once 16 bytes have arrived after it was declared. A group starts lost when the transmit domain
-leaves reset and whenever it enters E3 or DS3 mode, from E1 mode or from the other rate.
+Loss clears once 48 bytes have arrived after it was declared, or after the group entered E3 or DS3 mode, which
+is enough for the store to be re-centred on those bytes alone (see :doc:`units/mapper`). A group starts lost
+when the transmit domain leaves reset and whenever it enters E3 or DS3 mode, from E1 mode or from the other
+rate.
 
 Group egress
 ~~~~~~~~~~~~
@@ -659,7 +661,9 @@ and S as data in rows 2, 5 and 8 of a DS3 C-3 and as justification in the others
 While the group is lost, all data bits are 1 and the opportunities follow the nominal rate. The ones start at
 a subframe boundary after the loss is declared and end at the start of the first VC-3 built after the loss has
 cleared, where the store is re-centred on fresh bytes. A newly equipped TU-3 also starts with a re-centred
-store. An overflow of the store skips bits forward, and an empty store sends ones without moving the read
+store. A group enters a new mode at its first pass after the commit, so the VC-3 of the frame in which a TU-3
+becomes equipped or changes rate always carries all-ones, and the ones end only after the group has cleared
+loss in its new mode. An overflow of the store skips bits forward, and an empty store sends ones without moving the read
 position, so no bit is sent twice. Each of them is a slip.
 
 G1 of the group's add VC-3 reports the drop TUG-3 that the group's SNCP selector selects, and this source is
@@ -979,7 +983,10 @@ A read of byte 0 of ``TBL_VC3_J1_RX`` fixes the trace that later reads of bytes 
 return, until byte 0 of any TU-3 is read again, as for ``TBL_J1_RX``.
 
 While a group is in E3 or DS3 mode, entry 21g of ``TBL_MAPPER`` holds the group's ingress loss and its slip
-count modulo 256, updated once per frame, and the entries of its other slots keep their last values. Entry 21g
+count modulo 256, written at the first C-3 byte of each VC-3 of the group's add TU-3, and the entries of
+its other slots keep their last values. A group without an equipped add TU-3 keeps its last values there.
+The loss bit is also set while the group has not yet entered the mode of its TU-3, and the slip count
+restarts at 0 when the TU-3 becomes equipped or changes rate. Entry 21g
 of ``TBL_DESYNC`` holds the group's ``ais``, ``acq``, ``lane`` and ``avail`` fields with the meaning they have
 for an E1, and the period field as given in :doc:`units/desync`. The other entries of the group read as zero.
 

@@ -474,13 +474,14 @@ between registers and RAM ports, not a sign-off, and no layout has been run.
 TU-3 interpreter and VC-3 monitor
 ---------------------------------
 
-A TUG-3 that carries one TU-3 is handled by two modules of their own, which sit beside the TU-12 pipeline and
-see the same drop copy. ``cpd_lo_tu3`` holds the pointer interpreters of all 3 x ``N`` TUG-3s of the lane
-and issues the VC-3 bytes. ``cpd_lo_vc3_mon`` checks the VC-3 path overhead of each of them. At ``N = 1`` the
-VC-4 columns go to TUG-3s 0, 1, 2, 0 and so on, so one TUG-3 is touched every third cycle. Both modules
+A TUG-3 that carries one TU-3 is handled by modules of its own, which sit beside the TU-12 pipeline and see
+the same drop copy. ``cpd_lo_tu3`` holds the pointer interpreters of all 3 x ``N`` TUG-3s of the lane and
+issues the VC-3 bytes, and its last three stages (``cpd_lo_tu3_place``) turn the offset and pointer of each
+byte into a VC-3 row and column. ``cpd_lo_vc3_mon`` checks the VC-3 path overhead of each TUG-3. At ``N = 1``
+the VC-4 columns go to TUG-3s 0, 1, 2, 0 and so on, so one TUG-3 is touched every third cycle. Both modules
 therefore keep one entry per TUG-3 in flops and read, update and write it back in a single cycle, so no byte
-ever sees stale state. The TUG-3 index is t = 3 x slot + k. Neither module has a reset sweep, because every
-entry is reset with ``rst_n``.
+ever sees stale state. The TUG-3 index is t = 3 x slot + k. Every entry is reset with ``rst_n``, so neither
+module has a reset sweep, and the first cycle after reset can carry traffic and reads.
 
 .. list-table:: ``cpd_lo_tu3`` ports
    :header-rows: 1
@@ -494,18 +495,43 @@ entry is reset with ``rst_n``.
      - in
      - ``cpd_tx_beat_t``
      - Drop copy from the VC-4 cross-connect
+   * - ``ho_squelch_i``
+     - in
+     - ``logic [N]``
+     - Per slot, HO squelch of the carrying VC-4 for any reason other than LOM, sampled with ``beat_i``
+   * - ``line_source_i``
+     - in
+     - ``logic [N]``
+     - Per slot, the drop copy slot is sourced from a line, sampled with ``beat_i``
+   * - ``arm_i``
+     - in
+     - ``logic [3N]``
+     - One-cycle pulse when a TUG-3 becomes TU-3-structured on this copy
    * - ``vc3_o``
      - out
      - ``cpd_vc3_beat_t``
      - One beat per VC-3 byte, with its TUG-3, VC-3 row and column (column 0 is the POH) and marks
+   * - ``fs_o``
+     - out
+     - ``logic``
+     - Frame start of ``beat_i``, delayed to line up with ``vc3_o``
    * - ``sts_o``
      - out
      - ``cpd_tu3_sts_t [3N]``
-     - TU-3 AIS and TU-3 LOP of each TUG-3
+     - TU-3 AIS and TU-3 LOP of each TUG-3 as the selector sees them
+   * - ``host_sts_o``
+     - out
+     - ``cpd_tu3_sts_t [3N]``
+     - The same as the host sees them
    * - ``ptr_inc_o``, ``ptr_dec_o``, ``ptr_ndf_o``
      - out
      - ``logic [3N]``
      - One-cycle pulses for each accepted increment, decrement and NDF
+
+``side.squelch`` is not used, because the high-order POH monitor also raises it for LOM. The wiring must
+drive ``ho_squelch_i`` with the other squelch reasons of the monitor that feeds the slot (TIM with
+``ais_on_tim``, UNEQ with ``ais_on_uneq``, PLM and an input squelch), and ``line_source_i`` from the slot map
+of the copy. ``arm_i`` comes from the committed TUG-3 structure of the copy at the flip.
 
 .. list-table:: ``cpd_lo_vc3_mon`` ports
    :header-rows: 1
@@ -518,14 +544,22 @@ entry is reset with ``rst_n``.
    * - ``cfg_i``
      - in
      - ``cpd_cfg_lo_t``
-     - ``tim_en``, ``ais_on_tim`` and ``ais_on_uneq`` apply
-   * - ``vc3_i``, ``tu3_sts_i``
+     - ``tim_en``, ``ais_on_tim``, ``ais_on_uneq``, ``exc_thr`` and ``deg_thr`` apply
+   * - ``j1_len64_i``
      - in
-     - ``cpd_vc3_beat_t``, ``cpd_tu3_sts_t [3N]``
-     - Output and status of ``cpd_lo_tu3``
+     - ``logic``
+     - ``vc3.j1_len64``, 64-byte traces
+   * - ``vc3_i``, ``fs_i``, ``tu3_sts_i``
+     - in
+     - ``cpd_vc3_beat_t``, ``logic``, ``cpd_tu3_sts_t [3N]``
+     - ``vc3_o``, ``fs_o`` and ``sts_o`` of ``cpd_lo_tu3``
+   * - ``frame_i``
+     - in
+     - ``logic [7]``
+     - Low bits of the transmit frame count, read at ``fs_i``
    * - ``exp_re_o``, ``exp_addr_o``, ``exp_i``
      - out, out, in
-     - ``logic``, t x 16 + byte, ``byte_t``
+     - ``logic``, t x 64 + byte, ``byte_t``
      - Expected J1 trace lookup, answered one cycle after the address
    * - ``vc3_o``
      - out
@@ -547,6 +581,10 @@ entry is reset with ``rst_n``.
      - out
      - ``logic [3N]``
      - Path defects, 0 while ``tu3_sts_i`` shows AIS or LOP
+   * - ``exc_o``, ``deg_o``
+     - out
+     - ``logic [3N]``
+     - B3 excessive and degraded
    * - ``squelch_o``
      - out
      - ``logic [3N]``
@@ -557,12 +595,20 @@ entry is reset with ``rst_n``.
      - Accepted C2 of one TUG-3, one cycle after the address
    * - ``trace_sel_i``, ``trace_idx_i``
      - in
-     - ``tug3_t``, ``logic [3:0]``
+     - ``tug3_t``, ``logic [5:0]``
      - TUG-3 whose J1 trace is accepted, and the byte of it to read
-   * - ``trace_byte_o``, ``trace_valid_o``, ``trace_change_o``
+   * - ``trace_byte_o``, ``trace_valid_o``
      - out
-     - ``byte_t``, ``logic``, ``logic``
-     - Accepted trace byte (one cycle after the index), its valid flag and a change pulse
+     - ``byte_t``, ``logic``
+     - Accepted trace byte (one cycle after the index) and its valid flag
+   * - ``trace_long_o``, ``trace_change_o``
+     - out
+     - ``logic``, ``logic``
+     - The trace was accepted in 64-byte mode, and a pulse for each newly accepted trace
+
+``frame_i`` is the count of the transmit timing generator. It changes at the transmit frame start, and the
+drop copy trails that by less than a frame, so the value read at ``fs_i`` is the count of the frame in which
+the lane sees its bytes.
 
 Locating a TU-3 byte
 ~~~~~~~~~~~~~~~~~~~~
@@ -599,20 +645,28 @@ processed. ``ptr_ndf_o`` marks an accepted NDF, and three equal new pointers giv
 Waits, slot AIS and source changes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Any non-SOH beat with ``side.au_ais`` or ``side.squelch`` puts the three TUG-3s of its slot into AIS at once,
-clears their runs and any pending action, and keeps their pointers. ``sts_o`` shows AIS from that beat on.
-Leaving AIS then takes an NDF or three equal new pointers.
+Any non-SOH beat with ``side.au_ais``, or of a slot whose ``ho_squelch_i`` bit is set, puts the three
+TUG-3s of its slot into AIS at once, clears their runs and any pending action, and keeps their pointers.
+``sts_o`` shows AIS from that beat on. Leaving AIS then takes an NDF or three equal new pointers. LOM of the
+carrying VC-4 raises only ``side.squelch`` and leaves the TU-3s alone.
 
-The first byte of a TUG-3 with ``side.renew`` after one without it arms fast acquisition in any state. The
-next pointer word whose NDF is enabled or normal and whose value is 0 to 764 puts the TUG-3 into NORM at
-that value, as an NDF does (an enabled NDF also pulses ``ptr_ndf_o``), and any other word disarms it.
+Fast acquisition is armed in any state by the first byte of a TUG-3 with ``side.renew`` after one without
+it, and by the first byte of a TUG-3 after an ``arm_i`` pulse for it. Bytes of a slot in AIS do not take the
+arm, which then waits for the slot to leave AIS. The next pointer word whose NDF is enabled or normal and
+whose value is 0 to 764 puts the TUG-3 into NORM at that value, as an NDF does (an enabled NDF also pulses
+``ptr_ndf_o``), and any other word disarms it.
 
 A break in the sequence numbers while the TUG-3 is in NORM starts a wait, because an H1 or H2 may have been
 lost. The pointer is kept, and the next pointer word decides. A normal pointer equal to the kept one, an
 increment or a decrement ends the wait with a new alignment at the pointer that results. So does an NDF, and
 so does a new pointer, which is then taken at once. Any other word leaves the TUG-3 waiting for one of those
-or for three equal new pointers. No byte is issued during either wait, and ``sts_o`` shows AIS (and not LOP)
-until the wait ends.
+or for three equal new pointers.
+
+No byte is issued during either wait, and ``sts_o`` shows AIS (and not LOP) until the wait ends.
+``host_sts_o`` shows the same, except in a wait that ``side.renew`` started while ``line_source_i`` was set
+for the slot. There it shows the state that the interpreter had before the change, so the host does not see
+a line switch as TU-3 AIS. An arm, or a break that comes with the renewed byte, shows the wait to the host as
+well.
 
 VC-3 monitor
 ~~~~~~~~~~~~
@@ -631,6 +685,11 @@ check.
      - The BIP-8 of every beat from one J1 up to the next is compared with the B3 byte of the following VC-3,
        but only when that J1, the whole previous VC-3 and every byte up to B3 arrived without a break. A B3
        byte always sends a count beat, with ``cnt_b3_o`` set when it was checked.
+   * - B3 excessive, degraded
+     - The errors of checked B3 bytes are summed per TUG-3, saturating at 255. At each ``fs_i`` with
+       ``frame_i`` = 0 the sum is compared with ``cfg_i.exc_thr`` and ``cfg_i.deg_thr`` and cleared.
+       ``exc_o`` and ``deg_o`` are set when the sum reaches their threshold and cleared otherwise, and a
+       threshold of 0 keeps its output clear. The first block after reset is shorter than 128 frames.
    * - REI, RDI
      - G1 bits 1 to 4 count when 0 to 8 and count as 0 otherwise. G1 bit 5 is accepted after five consecutive
        equal frames.
@@ -638,32 +697,40 @@ check.
      - C2 is accepted after five consecutive equal frames. UNEQ is an accepted 0x00, and PLM an accepted value
        other than 0x00, 0x01 and 0x04. No label is valid before the first acceptance.
    * - J1, TIM
-     - A J1 byte with bit 1 set is byte 0 of the 16-byte trace, and any other J1 byte follows the previous one
-       modulo 16. Each byte is compared with the expected byte at its place. A period ends on byte 15. TIM is
+     - In 16-byte mode a J1 byte with bit 1 set is byte 0 of the trace. In 64-byte mode a 0x0A that follows a
+       0x0D is byte 63. Any other J1 byte follows the previous one of the TUG-3, modulo the trace length.
+       Each byte is compared with the expected byte at its place, and a period ends on the last byte. TIM is
        set after three consecutive periods with a mismatch and cleared after three clean ones, and it is
        shown only while ``cfg_i.tim_en`` is set.
    * - Accepted trace
-     - The J1 bytes of the TUG-3 named by ``trace_sel_i`` go to a ``cpd_trace16``. A trace is accepted from a
-       marker byte after three identical messages in a row with a correct CRC-7. A break, TU-3 AIS or TU-3
-       LOP of that TUG-3 restarts the count, and a new selection clears the trace.
+     - A period of the TUG-3 named by ``trace_sel_i`` is the run of its J1 bytes from byte 0 to the last
+       byte, each at the place after the one before. A trace is accepted when three periods in a row are
+       identical, whatever their CRC-7, as the host accepts a VC-4 J1. A break, TU-3 AIS or TU-3 LOP of that
+       TUG-3 and a change of ``j1_len64_i`` discard the period in progress and restart the count, and a new
+       selection also clears the accepted trace. Bytes beyond the accepted length read as zero.
 
 Accepted values are kept through TU-3 AIS and LOP, and ``tim_o``, ``uneq_o``, ``plm_o`` and ``rdi_o`` are
-hidden while ``tu3_sts_i`` shows either. A VC-3 whose TIM (with ``cfg_i.tim_en`` and ``cfg_i.ais_on_tim``) or
-UNEQ (with ``cfg_i.ais_on_uneq``) holds after a byte has been checked issues no beat for that byte on
-``vc3_o``.
+hidden while ``tu3_sts_i`` shows either. ``exc_o`` and ``deg_o`` are not hidden. A VC-3 whose TIM (with
+``cfg_i.tim_en`` and ``cfg_i.ais_on_tim``) or UNEQ (with ``cfg_i.ais_on_uneq``) holds after a byte has been
+checked issues no beat for that byte on ``vc3_o``.
 
 Verification of the TU-3 path
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``dv/unit/test_lo_tu3.py`` drives both modules through the harness ``dv/unit/cpd_lo_tu3_tb.sv``, which plays
-a line stream from a file and records every output. The test builds VC-3 frames with scripted J1, B3, C2 and
-G1, places them in TU-3s by scripted pointer actions, interleaves three TUG-3s into each VC-4 and labels
-every byte. A reference receiver written from the rules above runs over the same stream. The test requires
-the VC-3 beats of both modules, the count beats and the accepted C2 and trace to equal the reference's, and
-the pointer events and every change of ``sts_o`` and of the defect outputs to come in the reference's order
-within 12 (events and status) or 24 (defects) cycles of the byte that causes them. Where the upstream pointer
-is known to the receiver, every issued byte is also checked against the builder's record, so each VC-3 byte
-leaves once, in order and at its place.
+``dv/unit/test_lo_tu3.py`` drives the modules through the harness ``dv/unit/cpd_lo_tu3_tb.sv``, which plays
+a stream from a file and records every output. Each stream word holds a labelled line beat and the lane's
+other inputs for that cycle, including a reset request. The test builds VC-3 frames with scripted J1, B3, C2
+and G1, places them in TU-3s by scripted pointer actions, interleaves three TUG-3s into each VC-4 and labels
+every byte. A reference receiver written from the rules above runs over the same stream.
+
+The test requires the VC-3 beats of both modules and the count beats to equal the reference's, and the
+pointer events and every change of both status views, the defect outputs and the B3 block outputs to come in
+the reference's order within 12 (events and status) or 24 (defects and blocks) cycles of their cause. The
+accepted C2 of every TUG-3 and the selected trace are read through their ports and compared. Where the
+upstream pointer is known to the receiver, every issued byte is also checked against the builder's record, so
+each VC-3 byte leaves once, in order and at its place. A reset in the stream starts a new reference, and
+outputs caused in the last 28 cycles before it may be missing. The first read of both read ports, addressed in
+the cycle the reset ends, must return zero with its valid flag clear.
 
 .. list-table::
    :header-rows: 1
@@ -672,17 +739,36 @@ leaves once, in order and at its place.
    * - Run
      - Contents
    * - ``test_lo_tu3_small``
-     - 207 frames at ``N = 1``. TUG-3 0 carries increments and decrements, pointers 764 and 0 with wrap in
+     - 150 frames at ``N = 1``. TUG-3 0 carries increments and decrements, pointers 764 and 0 with wrap in
        both directions, an NDF with one bit error, an increment with four of five I bits, a word with three I
        and three D bits inverted, a new pointer without NDF, five AIS frames and an NDF, ten invalid words to
        LOP, eight NDFs to LOP, an increment in the frame after an NDF, and an NDF out of range. TUG-3 1 carries
-       B3 errors of 1, 8 and 2 bits, REI values 0 to 15, RDI for 12 and for 3 frames, UNEQ, PLM, a short C2
-       change, and a foreign trace with a corrupted message inside it, with TIM, UNEQ and consequent TU-AIS
-       enabled. TUG-3 2 moves by single and consecutive justifications around pointers 0, 764, 84 and 85.
-       The slot is then squelched, in AU-AIS, cut short by an AU-4 NDF and renewed.
+       B3 errors of 1, 8 and 2 bits and then 36 frames of 8 bits, REI values 0 to 15, RDI for 12 and for 3
+       frames, UNEQ, PLM, a short C2 change, and a 16-byte trace followed by a foreign one with a wrong CRC-7,
+       which is accepted. TUG-3 2 moves by single and consecutive justifications around pointers 0, 764, 84
+       and 85. With ``exc_thr`` 255 and ``deg_thr`` 10, the first block sets only degraded on TUG-3 1 and the
+       saturated second block sets excessive. The slot then sees LOM alone, squelch, AU-AIS, a cut by an AU-4
+       NDF followed by a new pointer, a change to a line source and an arm on TUG-3s 0 and 2 followed by a new
+       pointer.
+   * - ``test_lo_tu3_long_trace``
+     - 210 frames at ``N = 1`` in 64-byte mode. TUG-3 0 sends the expected trace and raises no TIM, TUG-3 1
+       sends another one, raises TIM and has it accepted, and TUG-3 2 stays in LOP. In frame 200 the lane is
+       reset for 4 cycles in mid-row, after which both TU-3s acquire again.
    * - ``test_lo_tu3_large``
      - 9 frames at ``N = 16`` with a different pointer on each of the 48 TUG-3s, increments, decrements and
-       NDFs on some of them, and AU-AIS on slot 3. It is marked ``release``.
+       NDFs on some of them, AU-AIS on slot 3, squelch on slot 5 and LOM on slot 7. It is marked ``release``.
 
-Both runs pass. The small run takes about 24 CPU seconds with its harness built, and about 12 more to build
-it. No timing estimate has been made for these two modules.
+.. list-table:: Results
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Command
+     - Result
+   * - ``pytest -m "not release" dv/unit/test_lo_tu3.py``
+     - Both runs pass in about 42 CPU seconds together with the harness built, and about 12 more to build it
+   * - ``pytest -m release dv/unit/test_lo_tu3.py``
+     - Passes in about 21 CPU seconds with the harness built, and about 30 more to build it
+   * - Verilator ``-Wall`` and slang on the three modules at ``N = 1`` and ``N = 16``
+     - No warnings
+
+No timing estimate has been made for these modules.

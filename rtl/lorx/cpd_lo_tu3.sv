@@ -4,8 +4,13 @@ module cpd_lo_tu3
     input  logic                      clk,
     input  logic                      rst_n,
     input  cpd_tx_beat_t              beat_i,
+    input  logic          [    N-1:0] ho_squelch_i,
+    input  logic          [    N-1:0] line_source_i,
+    input  logic          [TUG3S-1:0] arm_i,
     output cpd_vc3_beat_t             vc3_o,
+    output logic                      fs_o,
     output cpd_tu3_sts_t  [TUG3S-1:0] sts_o,
+    output cpd_tu3_sts_t  [TUG3S-1:0] host_sts_o,
     output logic          [TUG3S-1:0] ptr_inc_o,
     output logic          [TUG3S-1:0] ptr_dec_o,
     output logic          [TUG3S-1:0] ptr_ndf_o
@@ -70,6 +75,7 @@ module cpd_lo_tu3
     logic             fast;
     logic             lost;
     logic             hold;
+    logic             quiet;
     logic             renew_seen;
     logic             seen;
     logic [SEQ_W-1:0] next_seq;
@@ -99,6 +105,7 @@ module cpd_lo_tu3
     r.fast     = 1'b0;
     r.lost     = 1'b0;
     r.hold     = 1'b0;
+    r.quiet    = 1'b0;
     return r;
   endfunction
 
@@ -121,24 +128,33 @@ module cpd_lo_tu3
 
   // input register
   /* verilator lint_off UNUSEDSIGNAL */
-  // the labels locate every byte, so the line position, j1 and the multiframe fields go unused
-  cpd_tx_beat_t beat_q;
+  // the labels locate every byte, so the line position, j1 and the multiframe fields go unused, and
+  // side.squelch is replaced by ho_squelch_i because it also carries LOM
+  cpd_tx_beat_t         beat_q;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic         [N-1:0] squelch_q;
+  logic         [N-1:0] line_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      beat_q <= '0;
+      beat_q    <= '0;
+      squelch_q <= '0;
+      line_q    <= '0;
     end else begin
-      beat_q <= beat_i;
+      beat_q    <= beat_i;
+      squelch_q <= ho_squelch_i;
+      line_q    <= line_source_i;
     end
   end
 
   // locate, first half: TUG-3 column from the VC-4 column
   typedef struct packed {
     logic                  valid;
+    logic                  fs;
     slot_t                 slot;
     logic                  ais;
     logic                  renew;
+    logic                  line;
     logic                  tug3;
     logic [8:0]            rest;
     logic [TUG3_COL_W-1:0] col;
@@ -156,9 +172,11 @@ module cpd_lo_tu3
     loc_rest = beat_q.side.vc4_col - vc4_col_t'(3);
     loc_third = 16'(loc_rest) * 16'd171;
     loc.valid = !beat_q.soh;
+    loc.fs = beat_q.pos.fs;
     loc.slot = beat_q.pos.slot;
-    loc.ais = beat_q.side.au_ais | beat_q.side.squelch;
+    loc.ais = beat_q.side.au_ais | squelch_q[beat_q.pos.slot];
     loc.renew = beat_q.side.renew;
+    loc.line = line_q[beat_q.pos.slot];
     loc.tug3  = beat_q.pl && (beat_q.side.vc4_col >= vc4_col_t'(3)) &&
         (beat_q.side.vc4_col < vc4_col_t'(VC4_COLS)) && (beat_q.side.vc4_row < row_t'(ROWS));
     loc.rest = loc_rest;
@@ -178,9 +196,11 @@ module cpd_lo_tu3
   // locate, second half: TUG-3 number, byte kind, offset and sequence number
   typedef struct packed {
     logic             valid;
+    logic             fs;
     slot_t            slot;
     logic             ais;
     logic             renew;
+    logic             line;
     logic             tug3;
     tug3_t            index;
     kind_e            kind;
@@ -209,9 +229,11 @@ module cpd_lo_tu3
     endcase
 
     info.valid  = loc_q.valid;
+    info.fs     = loc_q.fs;
     info.slot   = loc_q.slot;
     info.ais    = loc_q.ais;
     info.renew  = loc_q.renew;
+    info.line   = loc_q.line;
     info.tug3   = loc_q.tug3;
     info.index  = tug3_index(loc_q.slot, info_k);
     info.offset = row_base + tu3_ptr_t'(loc_q.col) - 1'b1;
@@ -234,41 +256,46 @@ module cpd_lo_tu3
   end
 
   // interpreter state, one entry per TUG-3 in flops
-  entry_t           entry_q     [TUG3S];
-  logic     [N-1:0] slot_ais;
+  entry_t               entry_q     [TUG3S];
+  logic     [    N-1:0] slot_ais;
+  logic     [TUG3S-1:0] armed;
+  logic                 arm_now;
+  logic                 renew_now;
 
-  entry_t           cur;
-  entry_t           nxt;
-  logic             proc_tu3;
-  logic             gap;
-  tu3_ptr_t         value;
-  tu3_ptr_t         flips;
-  logic             ndf_on;
-  logic             ndf_off;
-  logic             in_range;
-  logic             i_major;
-  logic             d_major;
-  ev_e              ev;
-  logic             fast_new;
-  logic             fast_take;
-  logic             take_new;
-  logic             inv_hit;
-  logic             run_end;
-  logic             to_norm;
-  logic             to_ais;
-  logic             to_lop;
-  logic             take_inc;
-  logic             take_dec;
-  logic             take_ndf;
-  logic             realign;
-  logic             emit;
-  logic             emit_inc;
-  logic             emit_dec;
-  logic             emit_ndf;
-  tu3_ptr_t         emit_offset;
+  entry_t               cur;
+  entry_t               nxt;
+  logic                 proc_tu3;
+  logic                 gap;
+  tu3_ptr_t             value;
+  tu3_ptr_t             flips;
+  logic                 ndf_on;
+  logic                 ndf_off;
+  logic                 in_range;
+  logic                 i_major;
+  logic                 d_major;
+  ev_e                  ev;
+  logic                 fast_new;
+  logic                 fast_take;
+  logic                 take_new;
+  logic                 inv_hit;
+  logic                 run_end;
+  logic                 to_norm;
+  logic                 to_ais;
+  logic                 to_lop;
+  logic                 take_inc;
+  logic                 take_dec;
+  logic                 take_ndf;
+  logic                 realign;
+  logic                 emit;
+  logic                 emit_inc;
+  logic                 emit_dec;
+  logic                 emit_ndf;
+  tu3_ptr_t             emit_offset;
 
-  assign proc_tu3 = info_q.valid && info_q.tug3 && !info_q.ais;
-  assign cur      = entry_q[info_q.index];
+  assign proc_tu3  = info_q.valid && info_q.tug3 && !info_q.ais;
+  assign cur       = entry_q[info_q.index];
+  assign arm_now   = armed[info_q.index];
+  assign renew_now = info_q.renew && !cur.renew_seen;
 
   // pointer word classification, in the order of the AU-4 interpreter
   always_comb begin
@@ -309,12 +336,16 @@ module cpd_lo_tu3
     nxt.seen     = 1'b1;
     nxt.next_seq = (info_q.seq == SEQ_W'(SEQ_LAST)) ? '0 : info_q.seq + 1'b1;
     if (gap && cur.state == TU_NORM) begin
-      nxt.lost = 1'b1;
-      nxt.hold = 1'b1;
+      nxt.lost  = 1'b1;
+      nxt.hold  = 1'b1;
+      nxt.quiet = 1'b0;
     end
-    if (info_q.renew && !cur.renew_seen) begin
-      nxt.fast = 1'b1;
-      nxt.hold = 1'b1;
+
+    // the host is spared the wait only after a change to a line source
+    if (renew_now || arm_now) begin
+      nxt.fast  = 1'b1;
+      nxt.hold  = 1'b1;
+      nxt.quiet = renew_now && info_q.line && !arm_now && !(gap && cur.state == TU_NORM);
     end
     if (nxt.hold && !cur.hold) begin
       nxt.live     = 1'b0;
@@ -356,7 +387,8 @@ module cpd_lo_tu3
             nxt.new_cnt = '0;
           end
 
-          // the first normal pointer after a gap or a source change is taken at once          fast_new = nxt.lost && (ev == EV_NEW);
+          // the first new pointer after a gap is taken at once
+          fast_new = nxt.lost && (ev == EV_NEW);
           take_new = (ev == EV_NEW) && ((nxt.new_cnt == RUN_ACCEPT) || fast_new);
 
           unique case (cur.state)
@@ -441,13 +473,15 @@ module cpd_lo_tu3
 
           // what the next H3 and offset 0 do, a wait ends only with a new alignment
           if (nxt.state != TU_NORM) begin
-            nxt.pend = PEND_NONE;
-            nxt.live = 1'b0;
-            nxt.hold = 1'b0;
+            nxt.pend  = PEND_NONE;
+            nxt.live  = 1'b0;
+            nxt.hold  = 1'b0;
+            nxt.quiet = 1'b0;
           end else if (to_norm || realign ||
                        (nxt.hold && (ev inside {EV_NORM, EV_INC, EV_DEC}))) begin
-            nxt.pend = PEND_ALIGN;
-            nxt.hold = 1'b0;
+            nxt.pend  = PEND_ALIGN;
+            nxt.hold  = 1'b0;
+            nxt.quiet = 1'b0;
           end else if (take_inc) begin
             nxt.pend = PEND_INC;
           end else if (take_dec) begin
@@ -501,6 +535,18 @@ module cpd_lo_tu3
     if (!emit) emit_dec = 1'b0;
   end
 
+  // arming waits for the next byte of its TUG-3 that is not in slot AIS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed <= '0;
+    end else begin
+      for (int t = 0; t < int'(TUG3S); t++) begin
+        if (arm_i[t]) armed[t] <= 1'b1;
+        else if (proc_tu3 && info_q.index == tug3_t'(t)) armed[t] <= 1'b0;
+      end
+    end
+  end
+
   // write back, AU-AIS and squelch put every TU-3 of the slot into AIS at once
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -541,131 +587,62 @@ module cpd_lo_tu3
   // status, a slot in AU-AIS or squelch shows TU-AIS on its TUG-3s before their entries are written
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sts_o <= '0;
+      sts_o      <= '0;
+      host_sts_o <= '0;
     end else begin
       for (int s = 0; s < int'(N); s++) begin
         for (int k = 0; k < int'(TUG3_PER_VC4); k++) begin
           sts_o[s*3+k].ais <= slot_ais[s] || (entry_q[s*3+k].state == TU_AIS) || entry_q[s*3+k].hold;
           sts_o[s*3+k].lop <= !slot_ais[s] && !entry_q[s*3+k].hold && (entry_q[s*3+k].state == TU_LOP);
+          host_sts_o[s*3+k].ais <= slot_ais[s] || (entry_q[s*3+k].state == TU_AIS) ||
+              (entry_q[s*3+k].hold && !entry_q[s*3+k].quiet);
+          host_sts_o[s*3+k].lop <= !slot_ais[s] && !(entry_q[s*3+k].hold && !entry_q[s*3+k].quiet) &&
+              (entry_q[s*3+k].state == TU_LOP);
         end
       end
     end
   end
 
-  // VC-3 position of each issued byte, (offset - pointer) mod 765 split into row and column
-  typedef struct packed {
-    logic     valid;
-    tug3_t    index;
-    tu3_ptr_t offset;
-    tu3_ptr_t ptr;
-    byte_t    data;
-    logic     inc;
-    logic     dec;
-    logic     ndf;
-  } issue_t;
-
-  typedef struct packed {
-    logic     valid;
-    tug3_t    index;
-    tu3_ptr_t ptr;
-    byte_t    data;
-    logic     inc;
-    logic     dec;
-    logic     ndf;
-  } place_t;
-
-  issue_t                 issue_q;
-  place_t                 place_q;
-  tu3_ptr_t               place_index;
-  logic     [TU3_PTR_W:0] place_diff;
-  row_t                   place_row;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      issue_q <= '0;
-    end else begin
-      issue_q <= '{
-          valid: proc_tu3 && emit,
-          index: info_q.index,
-          offset: emit_offset,
-          ptr: nxt.act,
-          data: info_q.data,
-          inc: emit_inc,
-          dec: emit_dec,
-          ndf: emit_ndf
-      };
-    end
-  end
-
-  assign place_diff = {1'b0, issue_q.offset} - {1'b0, issue_q.ptr};
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      place_q     <= '0;
-      place_index <= '0;
-    end else begin
-      place_q <= '{
-          valid: issue_q.valid,
-          index: issue_q.index,
-          ptr: issue_q.ptr,
-          data: issue_q.data,
-          inc: issue_q.inc,
-          dec: issue_q.dec,
-          ndf: issue_q.ndf
-      };
-      place_index <= place_diff[TU3_PTR_W] ? place_diff[TU3_PTR_W-1:0] + tu3_ptr_t'(TU3_OFFSETS) :
-          place_diff[TU3_PTR_W-1:0];
-    end
-  end
-
-  always_comb begin
-    place_row = '0;
-    for (int r = 1; r < int'(ROWS); r++) begin
-      if (place_index >= tu3_ptr_t'(r * VC3_COLS)) place_row = row_t'(r);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      vc3_o <= '0;
-    end else begin
-      vc3_o <= '{
-          valid: place_q.valid,
-          tug3: place_q.index,
-          row: place_row,
-          col: VC3_COL_W'(place_index - tu3_ptr_t'(place_row) * tu3_ptr_t'(VC3_COLS)),
-          data: place_q.data,
-          inc: place_q.inc,
-          dec: place_q.dec,
-          ndf: place_q.ndf,
-          ptr: place_q.ptr
-      };
-    end
-  end
+  // VC-3 position of each issued byte
+  cpd_lo_tu3_place u_place (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .valid_i (proc_tu3 && emit),
+      .fs_i    (info_q.fs),
+      .index_i (info_q.index),
+      .offset_i(emit_offset),
+      .ptr_i   (nxt.act),
+      .data_i  (info_q.data),
+      .inc_i   (emit_inc),
+      .dec_i   (emit_dec),
+      .ndf_i   (emit_ndf),
+      .vc3_o   (vc3_o),
+      .fs_o    (fs_o)
+  );
 
 `ifndef SYNTHESIS
-  cpd_tu3_index_range :
+  a_index_range :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
     info_q.valid && info_q.tug3 |-> (int'(info_q.index) < int'(TUG3S)));
-  cpd_tu3_col_range :
+  a_col_range :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
     loc_q.valid && loc_q.tug3 |-> (int'(loc_q.col) < int'(TUG3_COLS)) && (loc_q.rest - 9'(loc_q.col) * 9'd3 < 9'd3));
-  cpd_tu3_ptr_range :
+  a_ptr_range :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
-    issue_q.valid |-> (issue_q.ptr <= PTR_MAX) && (issue_q.offset <= PTR_MAX));
-  cpd_tu3_vc3_range :
+    proc_tu3 && emit |-> (nxt.act <= PTR_MAX) && (emit_offset <= PTR_MAX));
+  a_quiet_in_hold :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
-    vc3_o.valid |-> (vc3_o.row < row_t'(ROWS)) && (vc3_o.col < VC3_COL_W'(VC3_COLS)));
-  cpd_tu3_one_mark :
+    proc_tu3 && nxt.quiet |-> nxt.hold);
+  a_one_mark :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
     vc3_o.valid |-> !(vc3_o.inc && vc3_o.dec));
-  cpd_tu3_dec_on_h3 :
+  a_dec_on_h3 :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
     proc_tu3 && emit_dec |-> info_q.kind == KIND_H3);
-  cpd_tu3_no_pointer_byte_out :
+  a_no_pointer_byte_out :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
     proc_tu3 && emit |-> info_q.kind inside {KIND_H3, KIND_DATA});
-  cpd_tu3_one_event :
+  a_one_event :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) $onehot0(
       ptr_inc_o | ptr_dec_o | ptr_ndf_o
   ));

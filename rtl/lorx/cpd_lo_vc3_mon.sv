@@ -1,18 +1,23 @@
 module cpd_lo_vc3_mon
   import cpd_pkg::*;
 #(
-    localparam int unsigned EXP_W = TUG3_W + 4
+    localparam int unsigned TRACE_W = 6,
+    localparam int unsigned EXP_W   = TUG3_W + TRACE_W,
+    localparam int unsigned BLOCK_W = 7
 ) (
     input logic clk,
     input logic rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    // only the trace and consequent action enables apply to a VC-3
+    // the VC-12 label and J2 selection do not apply to a VC-3
     input cpd_cfg_lo_t cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic j1_len64_i,
 
-    // VC-3 bytes and interpreter states
-    input cpd_vc3_beat_t             vc3_i,
-    input cpd_tu3_sts_t  [TUG3S-1:0] tu3_sts_i,
+    // VC-3 bytes, frame starts and interpreter states
+    input cpd_vc3_beat_t               vc3_i,
+    input logic                        fs_i,
+    input logic          [BLOCK_W-1:0] frame_i,
+    input cpd_tu3_sts_t  [  TUG3S-1:0] tu3_sts_i,
 
     // expected J1 trace, answered one cycle after the address
     output logic              exp_re_o,
@@ -30,11 +35,13 @@ module cpd_lo_vc3_mon
     output logic        cnt_rei_o,
     output logic  [3:0] cnt_rei_val_o,
 
-    // path defects, hidden under TU-AIS and TU-LOP
+    // path defects
     output logic [TUG3S-1:0] tim_o,
     output logic [TUG3S-1:0] uneq_o,
     output logic [TUG3S-1:0] plm_o,
     output logic [TUG3S-1:0] rdi_o,
+    output logic [TUG3S-1:0] exc_o,
+    output logic [TUG3S-1:0] deg_o,
     output logic [TUG3S-1:0] squelch_o,
 
     // accepted C2 of one VC-3, one cycle after the address
@@ -43,17 +50,45 @@ module cpd_lo_vc3_mon
     output logic  c2_valid_o,
 
     // accepted J1 trace of the selected VC-3
-    input  tug3_t       trace_sel_i,
-    input  logic  [3:0] trace_idx_i,
-    output byte_t       trace_byte_o,
-    output logic        trace_valid_o,
-    output logic        trace_change_o
+    input  tug3_t               trace_sel_i,
+    input  logic  [TRACE_W-1:0] trace_idx_i,
+    output byte_t               trace_byte_o,
+    output logic                trace_valid_o,
+    output logic                trace_long_o,
+    output logic                trace_change_o
 );
 
   localparam logic [2:0] FILTER = 3'd5;
   localparam logic [1:0] TIM_FRAMES = 2'd2;
   localparam logic [7:0] C2_EQUIPPED = 8'h01;
   localparam logic [3:0] REI_MAX = 4'd8;
+  localparam logic [TRACE_W-1:0] SHORT_LAST = TRACE_W'(15);
+  localparam logic [TRACE_W-1:0] LONG_LAST = TRACE_W'(63);
+  localparam byte_t CR = 8'h0D;
+  localparam byte_t LF = 8'h0A;
+  localparam int unsigned TRACE_MAX = 64;
+  localparam logic [1:0] TRACE_REPEATS = 2'd3;
+
+  typedef struct packed {
+    logic       valid;
+    tug3_t      tug3;
+    logic       b3;
+    logic [3:0] b3_err;
+    logic       rei;
+    logic [3:0] rei_val;
+  } count_t;
+
+  typedef struct packed {
+    logic tim;
+    logic uneq;
+    logic plm;
+    logic rdi;
+    logic exc;
+    logic deg;
+    logic squelch;
+  } defect_t;
+
+  typedef logic [TRACE_MAX-1:0][7:0] trace_t;
 
   typedef struct packed {
     logic                 seen;
@@ -70,7 +105,8 @@ module cpd_lo_vc3_mon
     logic                 rdi_cand;
     logic [2:0]           rdi_count;
     logic                 rdi;
-    logic [3:0]           j1_idx;
+    logic [TRACE_W-1:0]   j1_idx;
+    logic                 j1_cr;
     logic                 j1_mis;
     logic [1:0]           tim_bad;
     logic [1:0]           tim_good;
@@ -87,42 +123,56 @@ module cpd_lo_vc3_mon
     return (c2 != C2_UNEQ) && (c2 != C2_EQUIPPED) && (c2 != C2_ASYNC_C3);
   endfunction
 
-  entry_t              entry_q[TUG3S];
+  entry_t                      entry_q  [TUG3S];
 
   // input register, J1 trace index and expected byte lookup
-  cpd_vc3_beat_t       in_q;
-  logic                in_j1;
-  logic          [3:0] in_idx;
+  cpd_vc3_beat_t               in_q;
+  logic                        in_block;
+  logic                        in_j1;
+  logic          [TRACE_W-1:0] in_idx;
+  logic          [TRACE_W-1:0] in_last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_q <= '0;
+      in_q     <= '0;
+      in_block <= 1'b0;
     end else begin
-      in_q <= vc3_i;
+      in_q     <= vc3_i;
+      in_block <= fs_i && (frame_i == '0);
     end
   end
 
+  // a 16-byte trace starts at its marker, a 64-byte trace ends at CR LF
   always_comb begin
-    in_j1  = in_q.valid && (in_q.row == '0) && (in_q.col == '0);
-    in_idx = in_q.data[7] ? 4'd0 : entry_q[in_q.tug3].j1_idx + 1'b1;
+    in_j1   = in_q.valid && (in_q.row == '0) && (in_q.col == '0);
+    in_last = j1_len64_i ? LONG_LAST : SHORT_LAST;
+    if (!j1_len64_i && in_q.data[7]) in_idx = '0;
+    else if (j1_len64_i && entry_q[in_q.tug3].j1_cr && (in_q.data == LF)) in_idx = LONG_LAST;
+    else in_idx = (entry_q[in_q.tug3].j1_idx + 1'b1) & in_last;
   end
 
   assign exp_re_o   = in_j1;
   assign exp_addr_o = {in_q.tug3, in_idx};
 
-  cpd_vc3_beat_t       mon_q;
-  logic                mon_j1;
-  logic          [3:0] mon_idx;
+  cpd_vc3_beat_t               mon_q;
+  logic                        mon_block;
+  logic                        mon_j1;
+  logic          [TRACE_W-1:0] mon_idx;
+  logic          [TRACE_W-1:0] mon_last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mon_q   <= '0;
-      mon_j1  <= 1'b0;
-      mon_idx <= '0;
+      mon_q     <= '0;
+      mon_block <= 1'b0;
+      mon_j1    <= 1'b0;
+      mon_idx   <= '0;
+      mon_last  <= '0;
     end else begin
-      mon_q   <= in_q;
-      mon_j1  <= in_j1;
-      mon_idx <= in_idx;
+      mon_q     <= in_q;
+      mon_block <= in_block;
+      mon_j1    <= in_j1;
+      mon_idx   <= in_idx;
+      mon_last  <= in_last;
     end
   end
 
@@ -193,15 +243,16 @@ module cpd_lo_vc3_mon
       if (nxt.rdi_count == FILTER) nxt.rdi = mon_q.data[3];
     end
 
-    // J1 trace, compared byte by byte, a period ends on byte 15
+    // J1 trace, compared byte by byte, a period ends on its last byte
     if (mon_j1) begin
       nxt.j1_idx = mon_idx;
-      nxt.j1_mis = (mon_idx == 4'd15) ? 1'b0 : period_mis;
-      if ((mon_idx == 4'd15) && period_mis) begin
+      nxt.j1_cr  = mon_q.data == CR;
+      nxt.j1_mis = (mon_idx == mon_last) ? 1'b0 : period_mis;
+      if ((mon_idx == mon_last) && period_mis) begin
         nxt.tim_good = '0;
         if (cur.tim_bad == TIM_FRAMES) nxt.tim = 1'b1;
         else nxt.tim_bad = cur.tim_bad + 1'b1;
-      end else if (mon_idx == 4'd15) begin
+      end else if (mon_idx == mon_last) begin
         nxt.tim_bad = '0;
         if (cur.tim_good == TIM_FRAMES) nxt.tim = 1'b0;
         else nxt.tim_good = cur.tim_good + 1'b1;
@@ -225,46 +276,95 @@ module cpd_lo_vc3_mon
   end
 
   // output beat and counts
+  count_t count_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      vc3_o         <= '0;
-      cnt_valid_o   <= 1'b0;
-      cnt_tug3_o    <= '0;
-      cnt_b3_o      <= 1'b0;
-      cnt_b3_err_o  <= '0;
-      cnt_rei_o     <= 1'b0;
-      cnt_rei_val_o <= '0;
+      vc3_o   <= '0;
+      count_q <= '0;
     end else begin
-      vc3_o         <= mon_q;
-      vc3_o.valid   <= mon_q.valid && !squelch_now;
-      cnt_valid_o   <= mon_q.valid && (poh_b3 || poh_g1);
-      cnt_tug3_o    <= mon_q.tug3;
-      cnt_b3_o      <= poh_b3 && b3_checked;
-      cnt_b3_err_o  <= b3_checked ? b3_err : '0;
-      cnt_rei_o     <= poh_g1;
-      cnt_rei_val_o <= poh_g1 ? rei : '0;
+      vc3_o <= mon_q;
+      vc3_o.valid <= mon_q.valid && !squelch_now;
+      count_q <= '{
+          valid: mon_q.valid && (poh_b3 || poh_g1),
+          tug3: mon_q.tug3,
+          b3: poh_b3 && b3_checked,
+          b3_err: b3_checked ? b3_err : '0,
+          rei: poh_g1,
+          rei_val: poh_g1 ? rei : '0
+      };
     end
   end
 
-  // defect levels
+  assign cnt_valid_o   = count_q.valid;
+  assign cnt_tug3_o    = count_q.tug3;
+  assign cnt_b3_o      = count_q.b3;
+  assign cnt_b3_err_o  = count_q.b3_err;
+  assign cnt_rei_o     = count_q.rei;
+  assign cnt_rei_val_o = count_q.rei_val;
+
+  // B3 error sums over blocks of 128 transmit frames
+  logic [TUG3S-1:0][7:0] block_sum;
+  logic [TUG3S-1:0]      exc_q;
+  logic [TUG3S-1:0]      deg_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tim_o     <= '0;
-      uneq_o    <= '0;
-      plm_o     <= '0;
-      rdi_o     <= '0;
-      squelch_o <= '0;
+      block_sum <= '0;
+      exc_q     <= '0;
+      deg_q     <= '0;
+    end else begin
+      for (int t = 0; t < int'(TUG3S); t++) begin
+        logic [8:0] sum;
+        sum = {1'b0, block_sum[t]} + 9'(b3_err);
+        if (mon_block) begin
+          exc_q[t] <= (cfg_i.exc_thr != '0) && (block_sum[t] >= cfg_i.exc_thr);
+          deg_q[t] <= (cfg_i.deg_thr != '0) && (block_sum[t] >= cfg_i.deg_thr);
+          block_sum[t] <= '0;
+        end else if (mon_q.valid && (mon_q.tug3 == tug3_t'(t)) && poh_b3 && b3_checked) begin
+          block_sum[t] <= sum[8] ? 8'hFF : sum[7:0];
+        end
+      end
+    end
+  end
+
+  // defect levels, TIM, UNEQ, PLM and RDI hidden under TU-AIS and TU-LOP
+  defect_t [TUG3S-1:0] defect_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      defect_q <= '0;
     end else begin
       for (int t = 0; t < int'(TUG3S); t++) begin
         logic shown;
         shown = !tu3_sts_i[t].ais && !tu3_sts_i[t].lop;
-        tim_o[t] <= shown && entry_q[t].tim && cfg_i.tim_en;
-        uneq_o[t] <= shown && entry_q[t].c2_valid && (entry_q[t].c2 == C2_UNEQ);
-        plm_o[t] <= shown && entry_q[t].c2_valid && label_mismatch(entry_q[t].c2);
-        rdi_o[t] <= shown && entry_q[t].rdi;
-        squelch_o[t] <= (entry_q[t].tim && cfg_i.tim_en && cfg_i.ais_on_tim) ||
-            (entry_q[t].c2_valid && (entry_q[t].c2 == C2_UNEQ) && cfg_i.ais_on_uneq);
+        defect_q[t] <= '{
+            tim: shown && entry_q[t].tim && cfg_i.tim_en,
+            uneq: shown && entry_q[t].c2_valid && (entry_q[t].c2 == C2_UNEQ),
+            plm: shown && entry_q[t].c2_valid && label_mismatch(entry_q[t].c2),
+            rdi: shown && entry_q[t].rdi,
+            exc: exc_q[t],
+            deg: deg_q[t],
+            squelch:
+            (
+            entry_q[t].tim && cfg_i.tim_en && cfg_i.ais_on_tim
+            ) || (
+            entry_q[t].c2_valid && (entry_q[t].c2 == C2_UNEQ) && cfg_i.ais_on_uneq
+            )
+        };
       end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < int'(TUG3S); t++) begin
+      tim_o[t]     = defect_q[t].tim;
+      uneq_o[t]    = defect_q[t].uneq;
+      plm_o[t]     = defect_q[t].plm;
+      rdi_o[t]     = defect_q[t].rdi;
+      exc_o[t]     = defect_q[t].exc;
+      deg_o[t]     = defect_q[t].deg;
+      squelch_o[t] = defect_q[t].squelch;
     end
   end
 
@@ -279,14 +379,25 @@ module cpd_lo_vc3_mon
     end
   end
 
-  // accepted trace of the selected VC-3
-  logic              trace_ok;
-  tug3_t             trace_sel_q;
-  logic              trace_ok_q;
-  logic              trace_new;
-  logic              trace_hit;
-  logic              trace_hold;
-  logic  [15:0][7:0] trace_acc;
+  // accepted trace of the selected VC-3, three identical whole periods in a row
+  logic                 trace_ok;
+  tug3_t                trace_sel_q;
+  logic                 trace_ok_q;
+  logic                 trace_new;
+  logic                 trace_hit;
+  logic                 trace_hold;
+  logic                 len64_q;
+  trace_t               period_q;
+  logic                 period_open;
+  logic                 period_diff;
+  logic   [TRACE_W-1:0] period_next;
+  logic   [        1:0] repeats;
+  trace_t               accepted;
+  logic                 accepted_valid;
+  logic                 accepted_long;
+  trace_t               period_full;
+  trace_t               period_kept;
+  logic                 byte_diff;
 
   assign trace_ok = int'(trace_sel_i) < int'(TUG3S);
 
@@ -294,61 +405,116 @@ module cpd_lo_vc3_mon
     if (!rst_n) begin
       trace_sel_q <= '0;
       trace_ok_q  <= 1'b0;
+      len64_q     <= 1'b0;
     end else begin
       trace_sel_q <= trace_sel_i;
       trace_ok_q  <= trace_ok;
+      len64_q     <= j1_len64_i;
     end
   end
 
   assign trace_new = (trace_sel_q != trace_sel_i) || (trace_ok_q != trace_ok);
   assign trace_hit = mon_q.valid && trace_ok && !trace_new && (mon_q.tug3 == trace_sel_i);
   assign trace_hold = (trace_ok && (tu3_sts_i[trace_sel_i].ais || tu3_sts_i[trace_sel_i].lop)) ||
-      (trace_hit && !cont);
+      (trace_hit && !cont) || (len64_q != j1_len64_i);
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // this copy of the trace monitor only accepts, TIM is judged per VC-3 above
-  logic trace_tim_unused;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // bytes past the last of a 16-byte period read as zero
+  always_comb begin
+    period_full = period_q;
+    period_full[mon_idx] = mon_q.data;
+    period_kept = period_full;
+    if (!j1_len64_i) period_kept[TRACE_MAX-1:16] = '0;
+    byte_diff = period_q[mon_idx] != mon_q.data;
+  end
 
-  cpd_trace16 u_trace (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .tim_en_i        (1'b0),
-      .expected_i      ('0),
-      .clear_i         (trace_new),
-      .hold_i          (trace_hold),
-      .byte_valid_i    (trace_hit && mon_j1),
-      .byte_i          (mon_q.data),
-      .change_o        (trace_change_o),
-      .tim_o           (trace_tim_unused),
-      .accepted_o      (trace_acc),
-      .accepted_valid_o(trace_valid_o)
-  );
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      period_q       <= '0;
+      period_open    <= 1'b0;
+      period_diff    <= 1'b0;
+      period_next    <= '0;
+      repeats        <= '0;
+      accepted       <= '0;
+      accepted_valid <= 1'b0;
+      accepted_long  <= 1'b0;
+      trace_change_o <= 1'b0;
+    end else begin
+      trace_change_o <= 1'b0;
+      if (trace_new) begin
+        period_open    <= 1'b0;
+        repeats        <= '0;
+        accepted       <= '0;
+        accepted_valid <= 1'b0;
+        accepted_long  <= 1'b0;
+      end else if (trace_hold) begin
+        period_open <= 1'b0;
+        repeats     <= '0;
+      end else if (trace_hit && mon_j1) begin
+        if ((mon_idx == '0) || (period_open && (mon_idx == period_next))) begin
+          period_q[mon_idx] <= mon_q.data;
+          period_next       <= mon_idx + 1'b1;
+          period_open       <= 1'b1;
+          period_diff       <= byte_diff || ((mon_idx != '0) && period_diff);
+
+          // a marker that cuts a period short breaks the run
+          if ((mon_idx == '0) && period_open) repeats <= '0;
+
+          if (mon_idx == mon_last) begin
+            period_open <= 1'b0;
+            if (byte_diff || period_diff || (repeats == '0)) begin
+              repeats <= 2'd1;
+            end else if (repeats + 1'b1 >= TRACE_REPEATS) begin
+              repeats <= TRACE_REPEATS;
+              if (!accepted_valid || (accepted != period_kept) || (accepted_long != j1_len64_i)) begin
+                accepted       <= period_kept;
+                accepted_valid <= 1'b1;
+                accepted_long  <= j1_len64_i;
+                trace_change_o <= 1'b1;
+              end
+            end else begin
+              repeats <= repeats + 1'b1;
+            end
+          end
+        end else begin
+          period_open <= 1'b0;
+          repeats     <= '0;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trace_byte_o <= '0;
     end else begin
-      trace_byte_o <= trace_acc[trace_idx_i];
+      trace_byte_o <= accepted[trace_idx_i];
     end
   end
 
+  assign trace_valid_o = accepted_valid;
+  assign trace_long_o  = accepted_long;
+
 `ifndef SYNTHESIS
-  cpd_vc3_mon_index_range :
+  a_index_range :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
     vc3_i.valid |-> (int'(vc3_i.tug3) < int'(TUG3S)));
-  cpd_vc3_mon_position_range :
+  a_position_range :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
     vc3_i.valid |-> (vc3_i.row < row_t'(ROWS)) && (vc3_i.col < VC3_COL_W'(VC3_COLS)));
-  cpd_vc3_mon_rei_range :
+  a_rei_range :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) cnt_valid_o |-> cnt_rei_val_o <= REI_MAX);
-  cpd_vc3_mon_b3_range :
+  a_b3_range :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) cnt_valid_o |-> cnt_b3_err_o <= 4'd8);
   // the trace index is read a cycle before the J1 of the same VC-3 is written back
-  cpd_vc3_mon_j1_apart :
+  a_j1_apart :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
     in_j1 && mon_j1 |-> in_q.tug3 != mon_q.tug3);
-  cpd_vc3_mon_no_beat_in_squelch :
+  a_long_trace_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) accepted_long |-> accepted_valid);
+  a_short_trace_upper_zero :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+    accepted_valid && !accepted_long |-> accepted[TRACE_MAX-1:16] == '0);
+  a_no_beat_in_squelch :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
     mon_q.valid && squelch_now |=> !vc3_o.valid);
 `endif

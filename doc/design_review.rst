@@ -376,3 +376,69 @@ brought to its first release.
      - The store bound and hold exception of the FIFO array are applied from the ``rpt_i`` ports
      - ``make pnr PNR_UNIT=cpd_host`` at bb9ec5c passed clock tree synthesis, and its detailed routing has not
        yet been run to its end
+
+VC-3 extension
+--------------
+
+The plan for E3 and DS3 tributaries over VC-3 was reviewed in the same way before its RTL was written.
+The units built so far are tested on their own benches, and no top-level test covers them yet, because they
+are not yet instantiated in ``cpd_top``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 10 26 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - V1
+     - Small build, west line 20 ppm off ``tx_clk``, no scripted pointer events. The transmit pointer
+       generator adjusts the AU-4 about every 64 frames, which moves every TUG-3 by one byte slot (about
+       7.2 DS3 UI or 5.5 E3 UI). A loop credited only from TU-3 adjustments sees the whole step and breaks
+       0.25 UI over 32 frames or absorbs it far too slowly.
+     - High
+     - The generator publishes an AU-4 adjustment count per slot, and each group loop in that VC-4 credits
+       its leak with the per-rate byte-slot constant. An absorbed step of 5 to 7 UI cannot stay within
+       0.25 UI over every 32 frames, so the interface counts the block's own AU-4 adjustments as pointer
+       activity, and they are held to the leak target instead
+     - Model test ``test_vc3.py`` (an AU-4 adjustment alone at the fastest leak, steps of at most 1/8 UI,
+       absorbed within 64 frames). PENDING_V1
+   * - V2
+     - At N = 1 the VC-4 columns go to TUG-3s 1, 2, 3, 1, so one TU-3's interpreter, B3, destuffer and
+       builder state is touched every third cycle. A registered RAM read with two stages after it returns
+       the state before the last write, so bits are lost or repeated and B3 is wrong every frame.
+     - Medium
+     - The per-TU-3 states of the interpreter, the monitor, the destuffer and the builder are kept in
+       registers
+     - Unit tests ``test_mapper_c3.py`` (every bit once and in order, B3 of the previous VC-3),
+       ``test_lo_tu3.py`` (every VC-3 byte and the B3 count of each frame against the reference receiver)
+       and ``test_desync_c3.py`` (every bit once and in order), all at N = 1. The top-level add, drop and
+       loop cases are not yet written
+   * - V3
+     - 2,430 mod 63 = 36, so six frame starts in seven fall inside a group's 21 visits. A group switched from
+       E1 to DS3 at a frame boundary would see its early visits as E1 and the rest as DS3 from registers
+       loaded for another group, and a slot-sequence break on a group's first visit would skip its load.
+     - Medium
+     - Each group latches its mode at its first visit after the boundary, and load and write-back follow the
+       block's own visit count
+     - Unit test ``test_mapper_c3.py`` (``modes``: changes in all three directions committed at every one of
+       the 21 phases of the pass, and sequence breaks at a group's first and last visit, with every group
+       checked bit-exact). PENDING_V3
+   * - V4
+     - E1 100 drops from copy A slot 2, TUG-3 1, and the host then makes that TUG-3 a DS3's working drop. With
+       only add addresses indexed the write is accepted, lane A treats the TUG-3 as a TU-3, E1 100 loses its
+       working copy and the DS3 declares LOP.
+     - Medium
+     - An explicit structure per TUG-3 for the add side and each copy, a check of every E1 and group write
+       against it with one read, and a count of E1 references per TUG-3 that refuses a structure change while
+       an E1 points into it
+     - Specified in :doc:`interface` (Group configuration). The tables and refusals are not yet built
+   * - V5
+     - Groups 1 and 2 both name copy A TUG-3 (0, 2) as their working drop. Every byte of that TUG-3 would have
+       to update two destuffer entries and two stores in one cycle.
+     - Medium
+     - The C-3 destuffer and store belong to the lane and TUG-3, and each group's egress reads the store of
+       the TUG-3 it names
+     - PENDING_V5

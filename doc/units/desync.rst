@@ -541,3 +541,243 @@ The unit has not been through the place-and-route flow. A synthesis of the large
 with gate sizing on a wire-load model, an ideal clock and the RAMs replaced by flops, left 30 ps of setup
 slack at 311.04 MHz. The worst path runs from the destuffer's stage register through the byte assembly to
 the store write data.
+
+E3 and DS3 groups
+-----------------
+
+A tributary group (21 consecutive bus slots, group g is slots 21g to 21g + 20) can carry one E3 or one DS3
+instead of 21 E1s. Its bytes arrive in a TU-3 of one TUG-3, asynchronously mapped into the C-3 as ITU-T
+G.707, 10.1.2 gives, and leave on the group's visits of the egress bus with stamps in sixteenths of the
+tributary's own UI. Each lane has a C-3 destuffer and store per TUG-3 (``cpd_desync_c3``), and one group
+engine (``cpd_desync_group``) serves the 21 visits of every group from registers loaded at the group's first
+visit and written back after its last. The engine runs the group's NCO and loop (``cpd_desync_gloop``) once
+per rotation.
+
+Group loop
+~~~~~~~~~~
+
+The group loop has the structure of the E1 loop above, evaluated once per rotation of 63 x N cycles at the
+group's first visit instead of once per E1 visit. It keeps no gap correction, no part-byte read position and
+no same-fill hand-over. Every sum is exact in the stated width, a shift right is arithmetic, and a difference
+written ``(a - b) mod 2^k`` is taken as a signed k-bit number where it is compared with a signed bound.
+
+.. list-table:: Group NCO state
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``run``
+     - 1
+     - The group has a path. Cleared by reset and by every rotation in E1 mode.
+   * - ``mode``
+     - 2
+     - Mode of the last rotation (1 = E3, 2 = DS3).
+   * - ``ais``
+     - 1
+     - The group sends all-ones.
+   * - ``lane``, ``pos``
+     - 1, ``TUG3_W``
+     - Copy and TUG-3 index that the store is read from.
+   * - ``I``
+     - 13
+     - Count of bytes read from the store, modulo 2^13. The next byte read is store byte ``I`` mod 128.
+   * - ``T``
+     - 40
+     - Departure instant of the next byte on the group time base, with 24 fractional bits, modulo 2^16 in its
+       integer part.
+   * - ``P``
+     - 32
+     - Integral period word, sixteenths per byte with 24 fractional bits. Nominal is 128.0 (``0x8000_0000``).
+   * - ``acc``
+     - 20, signed
+     - Leak accumulator in 1/256 of a sixteenth of a UI, saturating at -2^19 and 2^19 - 1.
+   * - ``seen``
+     - 8
+     - Last-seen TU-3 adjustment count ``adj`` of the copy read.
+   * - ``seen_au``
+     - 8
+     - Last-seen AU-4 adjustment count of the VC-4 slot that carries the copy read.
+   * - ``acq``
+     - 8
+     - Frames of acquisition left.
+   * - ``fbit``, ``lbit``
+     - 1, 1
+     - Last-seen frame bit and leak bit.
+
+.. list-table:: Group loop constants
+   :header-rows: 1
+
+   * - Name
+     - E3
+     - DS3
+     - Meaning
+   * - ``P_NOM``, ``P_MIN``, ``P_MAX``
+     - 128, 120, 136 (x 2^24)
+     - 128, 120, 136 (x 2^24)
+     - Nominal period and period limits, sixteenths per byte
+   * - ``ROT``
+     - 1782.04
+     - 2319.64
+     - Advance of the group time base in one rotation (63 x 11,456 / 405 and 63 x 14,912 / 405)
+   * - ``START_LEAD``
+     - 2378
+     - 1840
+     - ``4096 - ROT + 64`` rounded, the mean of ``T - t`` at a first visit
+   * - ``CENTRE_BYTES``
+     - 56
+     - 56
+     - Store bytes waiting at a first visit at the centre fill
+   * - ``FILL_CENTRE``
+     - 9546
+     - 9008
+     - ``128 x CENTRE_BYTES + START_LEAD``, sixteenths
+   * - ``AVAIL_MIN``, ``AVAIL_MAX``
+     - 21, 96
+     - 21, 96
+     - Store bytes allowed at a first visit before a slip
+   * - ``KP_BASE``, ``KI_BASE``
+     - 10, 19
+     - 10, 19
+     - Offsets added to the configured shifts
+   * - ``C_TU[0]``
+     - 22734
+     - 29593
+     - TU-3 adjustment, no data in the crossing column
+   * - ``C_TU[1]``
+     - 23115
+     - 29974
+     - TU-3 adjustment, nine data bytes in the crossing column
+   * - ``C_TU[2]``
+     - 22996
+     - 29831
+     - TU-3 adjustment, crossing C-3 column 81 (E3) or 2 (DS3)
+   * - ``C_TU[3]``
+     - 23107
+     - 29609
+     - TU-3 adjustment, crossing C-3 column 82 (E3) or 57 (DS3)
+   * - ``C_AU``
+     - 22734
+     - 29593
+     - AU-4 adjustment of the carrying VC-4
+   * - ``LEAK_Q``
+     - 256
+     - 256
+     - Leak quantum, 1/16 UI
+   * - ``GROUP_EGRESS_LEAD``
+     - 4096
+     - 4096
+     - Issue window, sixteenths
+
+The group is not slowed by the loop in the way an E1 is, because one evaluation serves all the bytes of a
+rotation (about 13.9 for an E3 and 18.1 for a DS3). ``KP_BASE`` and ``KI_BASE`` are therefore 4 above the E1
+values, which puts the group loop's natural frequency and damping within a factor 1.4 of the E1 loop's at the
+same configured shifts.
+
+Leak credits
+~~~~~~~~~~~~
+
+The credits are worked out as for the TU-12. A TUG-3 has 86 x 9 = 774 byte slots per frame, so one slot is
+D / 774 UI of the tributary, with D = 4296 data bits per frame for an E3 and 5592 for a DS3. A TU-3
+adjustment moves every VC-3 byte by one slot, except the byte at TUG-3 column 86 of each row, which moves to
+column 2 of the next row past column 1 and so moves by two. The VC-3 column that sits at TUG-3 column 86 is
+the crossing column ``cx = (84 - (p mod 85)) mod 85``, where p is the lower of the pointers before and after
+the adjustment (offset 0 is the byte after H3, as in ITU-T G.707, 8.2). With X the mean data bits per frame
+in the nine bytes of that column, the mean delay of the data bits is ``(D + X) / 774`` UI. ``C_TU`` is that
+amount in units of 1/4096 UI, rounded to nearest, for the four values X takes. VC-3 column c holds C-3 column
+j = c - 1, and a justification bit counts at its nominal mean (one half for an E3, one third for a DS3).
+
+.. list-table:: Credit class of the crossing column
+   :header-rows: 1
+
+   * - Class
+     - E3 (C-3 column j)
+     - DS3 (C-3 column j)
+   * - 0 (X = 0)
+     - POH, and j = 0, 4, 8, 12, 16, 17, 21, 25, 29, 33, 37, 38, 42, 46, 50, 54, 58, 59, 63, 67, 71, 75, 79, 80
+     - POH, and j = 0, 1, 28, 29, 56
+   * - 1 (X = 72)
+     - every other column
+     - every other column
+   * - 2
+     - j = 81, X = 49.5 (six data bytes and three S1)
+     - j = 2, X = 45 (nine bytes of five data bits)
+   * - 3
+     - j = 82, X = 70.5 (six data bytes, three of 7 data bits and S2)
+     - j = 57, X = 3 (nine S bits)
+
+An AU-4 adjustment of the VC-4 that carries the copy moves the whole TUG-3 by one of its slots, so
+``C_AU = 4096 D / 774`` rounded, the same as class 0. The passage of the moved VC-4 bytes over the section
+overhead is not credited, as for the TU-12. It leaves up to 0.3 UI, which the loop removes by itself.
+
+Rotation inputs
+~~~~~~~~~~~~~~~
+
+Everything below is sampled in the cycle in which the group's first visit (slot 21g) is presented, except the
+published entry, which is the one left by every beat presented before that cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Symbol
+     - Source
+   * - m
+     - The group's mode. E1 ends the rotation with ``run = 0`` and no byte.
+   * - t
+     - The group time base of rate m (``gtb_e3_i`` or ``gtb_ds3_i``)
+   * - y, ``pos_y``, squelch
+     - Selected copy, its TUG-3 index and the defect of the selected copy, from the group selection
+   * - ``W_y``, ``adj_y``, ``cls_y``, ``since_y``
+     - Published entry of TUG-3 ``pos_y`` in lane y (written-bit count modulo 2^16, TU-3 adjustment count, credit
+       class of the last adjustment, bytes written since the last restart saturating at 127). ``since_y`` is
+       taken as 0 when ``tm_i.frame`` is 2 or more ahead (modulo 2^16) of the entry's frame.
+   * - ``au_y``
+     - AU-4 adjustment count of lane y for VC-4 slot ``floor(pos_y / 3)``
+   * - frame bit, leak bit
+     - ``tm_i.frame[0]``, and bit ``leak_rate`` of the half-frame count of the E1 loop
+
+Steps of one rotation
+~~~~~~~~~~~~~~~~~~~~~
+
+A re-centre sets ``I = (W_y >> 3) - 56``, ``acc = 0``, ``seen = adj_y``, ``seen_au = au_y``,
+``acq = acq_frames``, ``ais = 0``, ``lane = y`` and ``pos = pos_y``. It is allowed only when ``since_y`` >= 56
+and ``((W_y >> 3) - I) mod 2^13`` >= 56. Where a step asks for a re-centre that is not allowed, it sets
+``ais = 1``, ``lane = y`` and ``pos = pos_y`` and keeps ``I``.
+
+1. Path start. If ``run`` = 0, ``mode`` differs from m, or ``pos`` differs from the TUG-3 that the selection
+   now gives for copy ``lane``, then ``T = (t + START_LEAD) << 24``, ``P = P_NOM``, ``acc = 0``,
+   ``seen = seen_au = acq = 0``, ``fbit = lbit = 0``, ``run = 1``, ``mode = m``, ``ais = 1``, ``lane = y``,
+   ``pos = pos_y`` and ``I = (W_y >> 3) - 56``.
+2. Squelch. If squelch = 1, then ``ais = 1``, ``lane = y``, ``pos = pos_y`` and ``I = W_y >> 3``.
+3. AIS exit. Otherwise, if ``ais`` = 1, a re-centre is asked for.
+4. Copy change. Otherwise, if y differs from ``lane``, a re-centre is asked for, and if it is refused,
+   ``I = (W_y >> 3) - 56`` as well.
+
+If ``ais`` = 1 after these steps the rotation is an AIS rotation: ``seen = adj_y``, ``seen_au = au_y``,
+``acc = 0``, ``Pe = P_NOM``, and it continues at step 11 with the byte 0xFF. Otherwise it is a data rotation:
+
+5. Credit. ``d = (adj_y - seen) mod 256`` and ``a = (au_y - seen_au) mod 256``. The change is
+   ``-C_TU[cls_y]`` for d = 1, ``+C_TU[cls_y]`` for d = 255, 0 otherwise, plus ``-C_AU`` for a = 1, ``+C_AU``
+   for a = 255, 0 otherwise. ``acc = sat(acc + change)``, then ``seen = adj_y`` and ``seen_au = au_y``.
+6. Slip. ``avail = ((W_y >> 3) - I) mod 2^13``. If ``avail`` < 21 or ``avail`` > 96, the slip output pulses
+   and a re-centre is asked for. If it is refused, the rotation becomes an AIS rotation as above.
+7. Fill. ``fill = ((16 W_y - 128 I) mod 2^20) + ((T[39:24] - t) mod 2^16)``, both terms signed.
+8. Error. ``e = ((fill - FILL_CENTRE) << 8) - acc`` and ``E = e << 16``.
+9. Loop filter. If ``acq`` is not 0, ``kp = acq_kp_shift + 10`` and ``ki = acq_ki_shift + 19``, otherwise
+   ``kp = kp_shift + 10`` and ``ki = ki_shift + 19``. ``P = clamp(P - (E >> ki), P_MIN, P_MAX)``, then
+   ``Pe = clamp(P - (E >> kp), P_MIN, P_MAX)`` with the new ``P``.
+10. Leak. If the leak bit differs from ``lbit``: when ``acc`` >= 256, ``acc = acc - 256`` and
+    ``T = T - 2^24``; when ``acc`` <= -256, ``acc = acc + 256`` and ``T = T + 2^24``.
+11. Issue. At each of the group's 21 visits in turn, ``stamp = ((T + 2^23) >> 24) mod 2^16``. If
+    ``(stamp - t) mod 2^16`` < 4096, taken unsigned, the visit issues one byte with this stamp and
+    ``T = T + Pe``. On a data rotation the byte is store byte ``I`` mod 128 of TUG-3 ``pos`` in lane
+    ``lane``, and ``I = I + 1``. An AIS rotation issues 0xFF and leaves ``I``.
+12. Frame and leak bits. ``lbit`` takes the leak bit. If the frame bit differs from ``fbit`` and ``acq`` is
+    not 0, ``acq = acq - 1``. ``fbit`` takes the frame bit.
+
+The issue test of step 11 is the egress rule itself: every byte leaves at the first visit at which its stamp is
+less than 4096 sixteenths ahead of the group time base sampled at the group's first visit of that rotation.
+Because ``Pe`` is at least 120, a rotation issues at most 20 bytes, and ``AVAIL_MIN`` covers them. A TU-3
+increment lowers the fill by ``C_TU`` on average and the credit lowers ``acc`` by the same amount, so the
+loop sees no step, and the leak moves the output phase back by 1/16 UI every 2^leak_rate half frames. At
+``leak_rate`` = 0 the largest credit (29974) is absorbed in 117 half frames.

@@ -714,7 +714,7 @@ Rotation inputs
 ~~~~~~~~~~~~~~~
 
 Everything below is sampled in the cycle in which the group's first visit (slot 21g) is presented, except the
-published entry, which is the one left by every beat presented before that cycle.
+published entry, which is the one left by every beat presented at least two cycles before that cycle.
 
 .. list-table::
    :header-rows: 1
@@ -781,3 +781,135 @@ Because ``Pe`` is at least 120, a rotation issues at most 20 bytes, and ``AVAIL_
 increment lowers the fill by ``C_TU`` on average and the credit lowers ``acc`` by the same amount, so the
 loop sees no step, and the leak moves the output phase back by 1/16 UI every 2^leak_rate half frames. At
 ``leak_rate`` = 0 the largest credit (29974) is absorbed in 117 half frames.
+
+Group ports
+~~~~~~~~~~~
+
+The engine follows its own visit count ``slot_i``, which advances by one every cycle. Slot 21g is the first visit
+of group g. Its byte, if any, reaches the port exactly 13 cycles after the visit, as on the E1 egress, so the two
+engines can share the bus slot by slot.
+
+.. list-table:: ``cpd_desync_group``
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``cfg_i``, ``tm_i``
+     - in
+     - Loop settings of the E1 loop, transmit timing (frame position and count)
+   * - ``gtb_e3_i``, ``gtb_ds3_i``
+     - in
+     - Group time bases, sixteenths of a nominal E3 or DS3 UI
+   * - ``visit_i``, ``slot_i``
+     - in
+     - Visit count of the egress rotation
+   * - ``mode_i``
+     - in
+     - Committed mode of every group (``cpd_trib_mode_e``)
+   * - ``sel_i``
+     - in
+     - Selection of the group whose first visit is presented: TUG-3 of copy A and of copy B, selected copy,
+       defect of the selected copy
+   * - ``au_adj_a_i``, ``au_adj_b_i``
+     - in
+     - AU-4 adjustment count per VC-4 slot of each drop copy, modulo 256, plus one per increment
+   * - ``pub_*``, ``store_*``
+     - in, out
+     - Published entry and store read of each lane's ``cpd_desync_c3``
+   * - ``slot_o``, ``active_o``, ``valid_o``, ``data_o``, ``stamp_o``
+     - out
+     - Egress visit: slot, group in E3 or DS3 mode, byte issued, byte and stamp
+   * - ``slip_o``
+     - out
+     - One-cycle pulse with the first visit of a rotation that found a slip
+   * - ``ready_o``
+     - out
+     - The NCO state RAM has been cleared after reset
+
+The NCO state is held in a ``cpd_ram_1r1w`` of one word per group. It is read at the first visit and written
+back once, 29 cycles later, after the decision of the last visit. Steps 1 to 6 take two cycles, the loop
+(``cpd_desync_gloop``) five, and the 21 issue decisions follow one per cycle, so a rotation never meets the
+write-back of the same group.
+
+C-3 destuffer
+~~~~~~~~~~~~~
+
+``cpd_desync_c3`` takes one ``cpd_vc3_beat_t`` per cycle and keeps the state of every TUG-3 of its lane in
+registers, because the bytes of one TUG-3 are three cycles apart at N = 1. A beat is registered, then destuffed
+and assembled in the next cycle, so the state of a beat is written before the following beat of the same TUG-3
+is read. The mapping of every TUG-3 (``mode_i``, E1 for a TUG-3 without a TU-3) is an input, because the C2
+label is the same for both mappings. Beats of a TUG-3 in E1 mode are dropped.
+
+The byte layouts are those of ITU-T G.707, 10.1.2.1 and 10.1.2.2, by C-3 column j (VC-3 column j + 1):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mapping
+     - Byte
+     - Content
+   * - DS3, every row
+     - j = 0, 1, 28, 56
+     - R
+   * - DS3
+     - j = 2, 29, 57
+     - RRCIIIII, CCRRRRRR, CCRROORS
+   * - E3, every row
+     - j = 0, 4, 8, 12, 16, 17, 21, 25, 29, 33, 37, 42, 46, 50, 54, 58, 59, 63, 67, 71, 75, 79
+     - R
+   * - E3, rows 1 and 2 of a subframe
+     - j = 38, 80
+     - RRRRRRC1C2
+   * - E3, row 3 of a subframe
+     - j = 38, 80, 81, 82
+     - RRRRRRC1C2, R, RRRRRRRS1, S2IIIIIII
+
+Every other byte is data. The DS3 vote restarts at byte j = 2 of every row and the E3 votes at byte j = 38 of
+rows 0, 3 and 6. An S bit carries data when at most two of its five C bits are 1.
+
+A beat restarts its TUG-3 when the TUG-3 has not been seen since reset, its mapping changed, its row and column
+do not follow those of the previous beat, it carries ``ndf``, or ``frame_i`` has advanced by 2 or more since the
+previous beat. A restart clears the votes and the count ``since``, and data is taken again from the next beat
+at row 0, column 0. Bits of an unfinished byte are kept, and the byte they complete is not counted in
+``since``. ``adj`` counts ``inc`` up and ``dec`` down, and ``cls`` takes the credit class from ``ptr``, which
+is the pointer in force after the adjustment.
+
+Each lane has a store of 128 bytes per TUG-3 in a ``cpd_ram_1r1w`` of 16 x 3N words of 64 bits, written from
+flops one cycle after the byte completes. Byte b of a TUG-3 is placed in word ``(b >> 3) mod 16`` at bits
+``8 (b mod 8) + 7`` down to ``8 (b mod 8)``, and the first byte of a word clears the other seven. The
+published entry of the group's TUG-3 is read through one registered port per lane, so two groups can read
+one store.
+
+Testbench
+~~~~~~~~~
+
+``dv/unit/test_desync_c3.py`` drives two ``cpd_desync_c3`` lanes and the group engine through the harness
+``dv/unit/cpd_desync_c3_tb.sv``, which plays a stimulus file cycle by cycle and records every issued byte and
+slip. The stimulus comes from an E3 or DS3 source and an asynchronous C-3 mapper written in the test from ITU-T
+G.707, with justification from the fill of the source buffer, one wrong C bit in a third of the opportunities,
+and the TU-3 placed in its TUG-3 at a chosen pointer with scripted increments and decrements. Phase is the
+stamp against the ideal departure time of the byte's first source bit. The loop settings are
+``acq_frames`` = 64, ``acq_kp_shift`` = ``acq_ki_shift`` = 0, ``kp_shift`` = 6, ``ki_shift`` = 12 and
+``leak_rate`` = 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Length
+     - Checks
+   * - ``test_desync_c3_jitter_leak_e3``
+     - N = 1, 168 frames
+     - E3 at -20, 0 and +20 ppm. Every bit once and in order after the first data byte, all-ones before it, the
+       issue rule for every byte, no slip, jitter over 32 frames, a decrement at frame 100 (largest step and
+       phase 64 frames later against the predicted step), and a four-frame loss of one TU-3 with the copy in
+       defect: all-ones at 128 per byte, and no byte written before the defect left after it.
+   * - ``test_desync_c3_jitter_leak_ds3``
+     - N = 1, 168 frames
+     - DS3 at +20, 0 and -20 ppm, with an increment at frame 100, checked as above.
+
+Both tests fail at present. Every byte is delivered bit-exact, in order and by the issue rule, with no slip,
+but the loop settles to a rate that leaves the egress phase drifting by about 1 UI per frame against the
+source, so the jitter and leak figures are not met. The AU-4 adjustment credit, two groups reading one store,
+copy changes and a reset in mid-traffic are not exercised yet.

@@ -1,0 +1,251 @@
+module cpd_desync_c3_tb
+  import cpd_pkg::*;
+  import cpd_desync_c3_pkg::*;
+(
+    input  logic clk,
+    output logic done,
+    output int   cycles
+);
+
+  cpd_cfg_desync_t                        cfg;
+  cpd_tx_time_t                           tm;
+  logic                                   rst_n;
+  cpd_vc3_beat_t                          beat_a;
+  cpd_vc3_beat_t                          beat_b;
+  cpd_trib_mode_e  [      TUG3S-1:0]      lane_mode_a;
+  cpd_trib_mode_e  [      TUG3S-1:0]      lane_mode_b;
+  cpd_trib_mode_e  [TRIB_GROUPS-1:0]      group_mode;
+  tug3_t           [TRIB_GROUPS-1:0]      group_tug3_a;
+  tug3_t           [TRIB_GROUPS-1:0]      group_tug3_b;
+  logic            [TRIB_GROUPS-1:0]      group_sel_b;
+  logic            [TRIB_GROUPS-1:0]      group_squelch;
+  logic            [          N-1:0][7:0] au_adj_a;
+  logic            [          N-1:0][7:0] au_adj_b;
+  stamp_t                                 gtb_e3;
+  stamp_t                                 gtb_ds3;
+  logic                                   visit;
+  e1_t                                    slot;
+  cpd_group_sel_t                         sel;
+  tug3_t                                  pub_a_raddr;
+  tug3_t                                  pub_b_raddr;
+  cpd_c3_pub_t                            pub_a;
+  cpd_c3_pub_t                            pub_b;
+  logic                                   store_a_re;
+  logic                                   store_b_re;
+  logic            [C3_STORE_AW-1:0]      store_a_raddr;
+  logic            [C3_STORE_AW-1:0]      store_b_raddr;
+  logic            [           63:0]      store_a;
+  logic            [           63:0]      store_b;
+  e1_t                                    out_slot;
+  logic                                   out_active;
+  logic                                   out_valid;
+  byte_t                                  out_data;
+  stamp_t                                 out_stamp;
+  logic                                   out_slip;
+  logic                                   ready;
+
+  cpd_desync_c3 u_c3_a (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .frame_i      (tm.frame),
+      .mode_i       (lane_mode_a),
+      .beat_i       (beat_a),
+      .store_re_i   (store_a_re),
+      .store_raddr_i(store_a_raddr),
+      .store_rdata_o(store_a),
+      .pub_raddr_i  (pub_a_raddr),
+      .pub_rdata_o  (pub_a)
+  );
+
+  cpd_desync_c3 u_c3_b (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .frame_i      (tm.frame),
+      .mode_i       (lane_mode_b),
+      .beat_i       (beat_b),
+      .store_re_i   (store_b_re),
+      .store_raddr_i(store_b_raddr),
+      .store_rdata_o(store_b),
+      .pub_raddr_i  (pub_b_raddr),
+      .pub_rdata_o  (pub_b)
+  );
+
+  cpd_desync_group u_group (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_i          (cfg),
+      .tm_i           (tm),
+      .gtb_e3_i       (gtb_e3),
+      .gtb_ds3_i      (gtb_ds3),
+      .visit_i        (visit),
+      .slot_i         (slot),
+      .mode_i         (group_mode),
+      .sel_i          (sel),
+      .au_adj_a_i     (au_adj_a),
+      .au_adj_b_i     (au_adj_b),
+      .pub_a_raddr_o  (pub_a_raddr),
+      .pub_b_raddr_o  (pub_b_raddr),
+      .pub_a_i        (pub_a),
+      .pub_b_i        (pub_b),
+      .store_a_re_o   (store_a_re),
+      .store_b_re_o   (store_b_re),
+      .store_a_raddr_o(store_a_raddr),
+      .store_b_raddr_o(store_b_raddr),
+      .store_a_i      (store_a),
+      .store_b_i      (store_b),
+      .slot_o         (out_slot),
+      .active_o       (out_active),
+      .valid_o        (out_valid),
+      .data_o         (out_data),
+      .stamp_o        (out_stamp),
+      .slip_o         (out_slip),
+      .ready_o        (ready)
+  );
+
+  // selection of the group whose first visit this is
+  int group_now;
+
+  always_comb begin
+    group_now = int'(slot) / int'(TRIB_GROUP_SLOTS);
+    sel = '0;
+    if (group_now < int'(TRIB_GROUPS)) begin
+      sel.tug3_a  = group_tug3_a[group_now];
+      sel.tug3_b  = group_tug3_b[group_now];
+      sel.sel_b   = group_sel_b[group_now];
+      sel.squelch = group_squelch[group_now];
+    end
+  end
+
+  // stimulus, one line per cycle
+  localparam int unsigned BEAT_W = $bits(cpd_vc3_beat_t);
+
+  int          fd_in;
+  int          fd_out;
+  int          cyc;
+  int          acc_e3;
+  int          acc_ds3;
+  logic [63:0] v_beat_a;
+  logic [63:0] v_beat_b;
+  logic [31:0] v_ctl;
+  int          v_rst;
+
+  task automatic read_line(output bit ok);
+    int n;
+    n  = $fscanf(fd_in, "%h %h %h %h\n", v_rst, v_beat_a, v_beat_b, v_ctl);
+    ok = (n == 4);
+  endtask
+
+  task automatic apply_line();
+    rst_n         <= v_rst != 0;
+    beat_a        <= cpd_vc3_beat_t'(v_beat_a[BEAT_W-1:0]);
+    beat_b        <= cpd_vc3_beat_t'(v_beat_b[BEAT_W-1:0]);
+    group_squelch <= TRIB_GROUPS'(v_ctl[2:0]);
+    group_sel_b   <= TRIB_GROUPS'(v_ctl[5:3]);
+    for (int s = 0; s < int'(N); s++) begin
+      au_adj_a[s] <= v_ctl[13:6];
+      au_adj_b[s] <= v_ctl[21:14];
+    end
+  endtask
+
+  function automatic cpd_tx_time_t time_of(int c);
+    cpd_tx_time_t t;
+    int in_frame;
+    t         = '0;
+    in_frame  = c % int'(FRAME_CYCLES);
+    t.pos.row = row_t'(in_frame / int'(COLS));
+    t.pos.col = col_t'(in_frame % int'(COLS));
+    t.pos.fs  = (in_frame == 0);
+    t.frame   = FRAME_W'(c / int'(FRAME_CYCLES));
+    return t;
+  endfunction
+
+  initial begin
+    string path;
+    int    value;
+    bit    ok;
+    cfg = CFG_RESET.desync;
+    if ($value$plusargs("leak_rate=%d", value)) cfg.leak_rate = 3'(value);
+    if ($value$plusargs("acq_frames=%d", value)) cfg.acq_frames = 8'(value);
+    if ($value$plusargs("kp_shift=%d", value)) cfg.kp_shift = 4'(value);
+    if ($value$plusargs("ki_shift=%d", value)) cfg.ki_shift = 4'(value);
+    if ($value$plusargs("acq_kp_shift=%d", value)) cfg.acq_kp_shift = 4'(value);
+    if ($value$plusargs("acq_ki_shift=%d", value)) cfg.acq_ki_shift = 4'(value);
+    for (int g = 0; g < int'(TRIB_GROUPS); g++) begin
+      if (!$value$plusargs($sformatf("mode%0d=%%d", g), value)) value = 0;
+      group_mode[g] = cpd_trib_mode_e'(value);
+      if (!$value$plusargs($sformatf("ta%0d=%%d", g), value)) value = g;
+      group_tug3_a[g] = tug3_t'(value);
+      if (!$value$plusargs($sformatf("tb%0d=%%d", g), value)) value = g;
+      group_tug3_b[g] = tug3_t'(value);
+    end
+    for (int t = 0; t < int'(TUG3S); t++) begin
+      if (!$value$plusargs($sformatf("ma%0d=%%d", t), value)) value = 0;
+      lane_mode_a[t] = cpd_trib_mode_e'(value);
+      if (!$value$plusargs($sformatf("mb%0d=%%d", t), value)) value = 0;
+      lane_mode_b[t] = cpd_trib_mode_e'(value);
+    end
+    if (!$value$plusargs("stim=%s", path)) $fatal(1, "no +stim");
+    fd_in = $fopen(path, "r");
+    if (!$value$plusargs("out=%s", path)) $fatal(1, "no +out");
+    fd_out = $fopen(path, "w");
+    done = 1'b0;
+    cyc = 0;
+    cycles = 0;
+    acc_e3 = 0;
+    acc_ds3 = 0;
+    gtb_e3 = '0;
+    gtb_ds3 = '0;
+    tm = time_of(0);
+    slot = '0;
+    visit = 1'b0;
+    read_line(ok);
+    rst_n         = v_rst != 0;
+    beat_a        = cpd_vc3_beat_t'(v_beat_a[BEAT_W-1:0]);
+    beat_b        = cpd_vc3_beat_t'(v_beat_b[BEAT_W-1:0]);
+    group_squelch = TRIB_GROUPS'(v_ctl[2:0]);
+    group_sel_b   = TRIB_GROUPS'(v_ctl[5:3]);
+    for (int s = 0; s < int'(N); s++) begin
+      au_adj_a[s] = v_ctl[13:6];
+      au_adj_b[s] = v_ctl[21:14];
+    end
+  end
+
+  // egress record, sampled before the edge moves the design on
+  always @(posedge clk) begin
+    if (!done && rst_n) begin
+      if (out_valid) begin
+        $fwrite(fd_out, "B %0d %0d %0d %0d %0d\n", cyc, out_slot, out_data, out_stamp, out_active);
+      end
+      if (out_slip) $fwrite(fd_out, "S %0d %0d\n", cyc, out_slot);
+      if (out_valid && !out_active) $fwrite(fd_out, "X %0d %0d\n", cyc, out_slot);
+    end
+  end
+
+  // next cycle
+  always @(posedge clk) begin
+    if (!done) begin
+      bit ok;
+      int sum_e3;
+      int sum_ds3;
+      read_line(ok);
+      if (!ok) begin
+        done <= 1'b1;
+        $fclose(fd_out);
+      end else begin
+        apply_line();
+        sum_e3  = acc_e3 + int'(GTB_STEP_E3);
+        sum_ds3 = acc_ds3 + int'(GTB_STEP_DS3);
+        gtb_e3 <= gtb_e3 + stamp_t'(sum_e3 / int'(GTB_MOD));
+        gtb_ds3 <= gtb_ds3 + stamp_t'(sum_ds3 / int'(GTB_MOD));
+        acc_e3 <= sum_e3 % int'(GTB_MOD);
+        acc_ds3 <= sum_ds3 % int'(GTB_MOD);
+        tm <= time_of(cyc + 1);
+        slot <= e1_t'((cyc + 1) % int'(E1S));
+        visit <= 1'b1;
+        cyc <= cyc + 1;
+        cycles <= cyc + 1;
+      end
+    end
+  end
+
+endmodule

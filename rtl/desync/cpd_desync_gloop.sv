@@ -1,0 +1,175 @@
+module cpd_desync_gloop
+  import cpd_pkg::*;
+  import cpd_desync_c3_pkg::*;
+(
+    input  logic                            clk,
+    input  logic                            rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the leak rate and acquisition length are applied by the engine
+    input  cpd_cfg_desync_t                 cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  cpd_group_rot_t                  rot_i,
+    output cpd_group_rot_t                  rot_o,
+    output logic            [         31:0] pe_o,
+    output logic            [GROUP_T_W-1:0] tr_o
+);
+
+  localparam int unsigned FRAC = GROUP_FRAC;
+  localparam int unsigned T_W = GROUP_T_W;
+  localparam int unsigned ACC_W = GROUP_ACC_W;
+  localparam int unsigned TICK_W = 4;
+  localparam int unsigned PHASE_W = 20;
+  localparam int unsigned FILL_W = PHASE_W + 1;
+  localparam int unsigned ERR_W = 32;
+  localparam int unsigned GAIN_SHIFT = 16;
+  localparam int unsigned WIDE_W = ERR_W + GAIN_SHIFT;
+  localparam int unsigned SHIFT_W = 6;
+  localparam int signed LEAK_Q = 256;
+  localparam int unsigned LEAK_SHIFT = 8;
+  localparam int unsigned BYTE_TICKS_SHIFT = 7;
+
+  typedef logic signed [ACC_W-1:0] acc_t;
+  typedef logic [31:0] period_t;
+  typedef logic signed [WIDE_W-1:0] wide_t;
+
+  localparam wide_t WIDE_P_MIN = wide_t'(GROUP_P_MIN);
+  localparam wide_t WIDE_P_MAX = wide_t'(GROUP_P_MAX);
+
+  function automatic period_t p_clamp(input wide_t v);
+    if (v > WIDE_P_MAX) return GROUP_P_MAX;
+    if (v < WIDE_P_MIN) return GROUP_P_MIN;
+    return v[31:0];
+  endfunction
+
+  // fill and leak
+  cpd_group_rot_t               r1;
+  acc_t                         acc1_q;
+  logic signed    [ FILL_W-1:0] fill_q;
+  logic           [PHASE_W-1:0] phase_w;
+  stamp_t                       lead_w;
+  cpd_group_nco_t               st1_w;
+
+  always_comb begin
+    phase_w = (PHASE_W'(rot_i.wbits) << TICK_W) - (PHASE_W'(rot_i.st.rd) << BYTE_TICKS_SHIFT);
+    lead_w  = rot_i.st.t[T_W-1:FRAC] - rot_i.t;
+    st1_w   = rot_i.st;
+    if (rot_i.data && (rot_i.lbit != rot_i.st.lbit)) begin
+      if (rot_i.st.acc >= acc_t'(LEAK_Q)) begin
+        st1_w.acc = rot_i.st.acc - acc_t'(LEAK_Q);
+        st1_w.t   = rot_i.st.t - (T_W'(1) << FRAC);
+      end else if (rot_i.st.acc <= -acc_t'(LEAK_Q)) begin
+        st1_w.acc = rot_i.st.acc + acc_t'(LEAK_Q);
+        st1_w.t   = rot_i.st.t + (T_W'(1) << FRAC);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r1     <= '0;
+      acc1_q <= '0;
+      fill_q <= '0;
+    end else begin
+      r1     <= rot_i;
+      r1.st  <= st1_w;
+      acc1_q <= rot_i.st.acc;
+      fill_q <= FILL_W'($signed(phase_w)) + FILL_W'($signed(lead_w));
+    end
+  end
+
+  // error
+  cpd_group_rot_t             r2;
+  logic signed    [ERR_W-1:0] err_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r2    <= '0;
+      err_q <= '0;
+    end else begin
+      r2 <= r1;
+      err_q <= ((ERR_W'(fill_q) - ERR_W'(group_fill_centre(
+          r1.mode
+      ))) <<< LEAK_SHIFT) - ERR_W'(acc1_q);
+    end
+  end
+
+  // loop filter shifts
+  cpd_group_rot_t               r3;
+  wide_t                        big_w;
+  logic           [SHIFT_W-1:0] kp_w;
+  logic           [SHIFT_W-1:0] ki_w;
+  wide_t                        prop_q;
+  wide_t                        psub_q;
+
+  always_comb begin
+    big_w = wide_t'(err_q) <<< GAIN_SHIFT;
+    if (r2.st.acq != '0) begin
+      kp_w = SHIFT_W'(cfg_i.acq_kp_shift) + SHIFT_W'(GROUP_KP_BASE);
+      ki_w = SHIFT_W'(cfg_i.acq_ki_shift) + SHIFT_W'(GROUP_KI_BASE);
+    end else begin
+      kp_w = SHIFT_W'(cfg_i.kp_shift) + SHIFT_W'(GROUP_KP_BASE);
+      ki_w = SHIFT_W'(cfg_i.ki_shift) + SHIFT_W'(GROUP_KI_BASE);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r3     <= '0;
+      prop_q <= '0;
+      psub_q <= '0;
+    end else begin
+      r3     <= r2;
+      prop_q <= big_w >>> kp_w;
+      psub_q <= wide_t'(r2.st.p) - (big_w >>> ki_w);
+    end
+  end
+
+  // integral word and the period of this rotation
+  cpd_group_rot_t r4;
+  wide_t          pesub_w;
+  wide_t          pesub_q;
+
+  // the clamp and the subtraction share one cycle, so the three candidates are formed in parallel
+  always_comb begin
+    if (psub_q > WIDE_P_MAX) begin
+      pesub_w = WIDE_P_MAX - prop_q;
+    end else if (psub_q < WIDE_P_MIN) begin
+      pesub_w = WIDE_P_MIN - prop_q;
+    end else begin
+      pesub_w = psub_q - prop_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r4      <= '0;
+      pesub_q <= '0;
+    end else begin
+      r4      <= r3;
+      r4.st.p <= r3.data ? p_clamp(psub_q) : r3.st.p;
+      pesub_q <= r3.data ? pesub_w : wide_t'(GROUP_P_NOM);
+    end
+  end
+
+  // rounding offset added once, so the engine reads each stamp straight from the top bits
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rot_o <= '0;
+      pe_o  <= '0;
+      tr_o  <= '0;
+    end else begin
+      rot_o <= r4;
+      pe_o  <= p_clamp(pesub_q);
+      tr_o  <= r4.st.t + (T_W'(1) << (FRAC - 1));
+    end
+  end
+
+`ifndef SYNTHESIS
+  cpd_a_period_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rot_o.valid |-> (pe_o >= GROUP_P_MIN) && (pe_o <= GROUP_P_MAX));
+  cpd_a_rotation_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) rot_i.valid |=> !rot_i.valid);
+`endif
+
+endmodule

@@ -1,0 +1,533 @@
+module cpd_desync_group
+  import cpd_pkg::*;
+  import cpd_desync_c3_pkg::*;
+(
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  cpd_cfg_desync_t                                 cfg_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // only the frame position and frame count are used
+    input  cpd_tx_time_t                                    tm_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  stamp_t                                          gtb_e3_i,
+    input  stamp_t                                          gtb_ds3_i,
+    input  logic                                            visit_i,
+    input  e1_t                                             slot_i,
+    input  cpd_trib_mode_e  [TRIB_GROUPS-1:0]               mode_i,
+    input  cpd_group_sel_t                                  sel_i,
+    input  logic            [          N-1:0][C3_ADJ_W-1:0] au_adj_a_i,
+    input  logic            [          N-1:0][C3_ADJ_W-1:0] au_adj_b_i,
+    output tug3_t                                           pub_a_raddr_o,
+    output tug3_t                                           pub_b_raddr_o,
+    input  cpd_c3_pub_t                                     pub_a_i,
+    input  cpd_c3_pub_t                                     pub_b_i,
+    output logic                                            store_a_re_o,
+    output logic                                            store_b_re_o,
+    output logic            [C3_STORE_AW-1:0]               store_a_raddr_o,
+    output logic            [C3_STORE_AW-1:0]               store_b_raddr_o,
+    input  logic            [           63:0]               store_a_i,
+    input  logic            [           63:0]               store_b_i,
+    output e1_t                                             slot_o,
+    output logic                                            active_o,
+    output logic                                            valid_o,
+    output byte_t                                           data_o,
+    output stamp_t                                          stamp_o,
+    output logic                                            slip_o,
+    output logic                                            ready_o
+);
+
+  localparam int unsigned FRAC = GROUP_FRAC;
+  localparam int unsigned T_W = GROUP_T_W;
+  localparam int unsigned ACC_W = GROUP_ACC_W;
+  localparam int unsigned RD_W = C3_RD_W;
+  localparam int unsigned CENTRE_BYTES = GROUP_CENTRE_BYTES;
+  localparam int unsigned VISITS = TRIB_GROUP_SLOTS;
+  localparam int unsigned VISIT_W = $clog2(VISITS);
+  localparam int unsigned LATENCY = 13;
+  localparam int unsigned ISSUE_DELAY = 8;
+  localparam int unsigned LEAD_W = $clog2(GROUP_EGRESS_LEAD);
+  localparam int signed ACC_MAX = (1 << (ACC_W - 1)) - 1;
+  localparam int signed ACC_MIN = -(1 << (ACC_W - 1));
+  localparam int unsigned BYTE_SEL_W = 3;
+
+  typedef logic [RD_W-1:0] rd_t;
+  typedef logic signed [ACC_W-1:0] acc_t;
+  typedef logic signed [ACC_W+2:0] sum_t;
+  typedef cpd_group_nco_t nco_t;
+  typedef cpd_group_rot_t rot_t;
+
+  function automatic acc_t acc_sat(input sum_t v);
+    if (v > sum_t'(ACC_MAX)) return acc_t'(ACC_MAX);
+    if (v < sum_t'(ACC_MIN)) return acc_t'(ACC_MIN);
+    return acc_t'(v);
+  endfunction
+
+  function automatic logic avail_ok(input rd_t avail);
+    return ($signed(avail) >= RD_W'(GROUP_AVAIL_MIN)) && ($signed(avail) <= RD_W'(GROUP_AVAIL_MAX));
+  endfunction
+
+  // leak credits in 1/4096 UI, by credit class of the crossing column
+  function automatic sum_t tu_credit(input cpd_trib_mode_e mode, input logic [1:0] cls);
+    if (mode == TRIB_DS3) begin
+      unique case (cls)
+        2'd0: return sum_t'(29593);
+        2'd1: return sum_t'(29974);
+        2'd2: return sum_t'(29831);
+        default: return sum_t'(29609);
+      endcase
+    end
+    unique case (cls)
+      2'd0: return sum_t'(22734);
+      2'd1: return sum_t'(23115);
+      2'd2: return sum_t'(22996);
+      default: return sum_t'(23107);
+    endcase
+  endfunction
+
+  function automatic sum_t au_credit(input cpd_trib_mode_e mode);
+    return (mode == TRIB_DS3) ? sum_t'(29593) : sum_t'(22734);
+  endfunction
+
+  function automatic slot_t slot_of(input tug3_t tug3);
+    slot_t slot = '0;
+    for (int s = 1; s < int'(N); s++) begin
+      if (int'(tug3) >= 3 * s) slot = slot_t'(s);
+    end
+    return slot;
+  endfunction
+
+  // init sweep
+  logic  init_busy;
+  tug3_t init_idx;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_busy <= 1'b1;
+      init_idx  <= '0;
+    end else if (init_busy) begin
+      if (int'(init_idx) == int'(TRIB_GROUPS) - 1) init_busy <= 1'b0;
+      init_idx <= init_idx + 1'b1;
+    end
+  end
+
+  assign ready_o = !init_busy;
+
+  // half-frame count for the leak
+  logic [7:0] half_frames;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      half_frames <= '0;
+    end else if ((tm_i.pos.row == ROW_W'(0) && tm_i.pos.col == '0)
+                 || (tm_i.pos.row == ROW_W'(4) && int'(tm_i.pos.col) == 135 * int'(N))) begin
+      half_frames <= half_frames + 1'b1;
+    end
+  end
+
+  // G0: first visit of a group, reads
+  logic                          first_w;
+  tug3_t                         group_w;
+  cpd_trib_mode_e                mode0_w;
+  rot_t                          r0;
+  cpd_group_sel_t                sel0;
+  logic           [C3_ADJ_W-1:0] au0;
+  logic           [ FRAME_W-1:0] frame0;
+
+  always_comb begin
+    first_w = 1'b0;
+    group_w = '0;
+    for (int g = 0; g < int'(TRIB_GROUPS); g++) begin
+      if (int'(slot_i) == g * int'(VISITS)) begin
+        first_w = visit_i;
+        group_w = tug3_t'(g);
+      end
+    end
+    mode0_w = mode_i[group_w];
+  end
+
+  assign pub_a_raddr_o = sel_i.tug3_a;
+  assign pub_b_raddr_o = sel_i.tug3_b;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r0     <= '0;
+      sel0   <= '0;
+      au0    <= '0;
+      frame0 <= '0;
+    end else begin
+      r0 <= '0;
+      r0.valid <= first_w && !init_busy;
+      r0.group <= group_w;
+      r0.mode <= mode0_w;
+      r0.t <= (mode0_w == TRIB_DS3) ? gtb_ds3_i : gtb_e3_i;
+      r0.fbit <= tm_i.frame[0];
+      r0.lbit <= half_frames[cfg_i.leak_rate];
+      sel0 <= sel_i;
+      au0 <= sel_i.sel_b ? au_adj_b_i[slot_of(sel_i.tug3_b)] : au_adj_a_i[slot_of(sel_i.tug3_a)];
+      frame0 <= tm_i.frame;
+    end
+  end
+
+  // G1: path start
+  nco_t                       nco_rdata;
+  rot_t                       r1;
+  cpd_c3_pub_t                py_w;
+  tug3_t                      pos_y_w;
+  tug3_t                      pos_x_w;
+  nco_t                       st1_w;
+  logic                       start_w;
+  logic                       squelch1;
+  logic                       sel_b1;
+  tug3_t                      pos_y1;
+  logic        [C3_ADJ_W-1:0] adj1;
+  logic        [         1:0] cls1;
+  logic        [C3_ADJ_W-1:0] au1;
+  logic                       since_ok1;
+  rd_t                        wbytes1;
+  rd_t                        rc1;
+  rd_t                        avail1;
+
+  always_comb begin
+    py_w = sel0.sel_b ? pub_b_i : pub_a_i;
+    if ((frame0 - py_w.frame) >= FRAME_W'(2)) py_w.since = '0;
+    pos_y_w = sel0.sel_b ? sel0.tug3_b : sel0.tug3_a;
+    pos_x_w = nco_rdata.lane ? sel0.tug3_b : sel0.tug3_a;
+    start_w = !nco_rdata.run || (nco_rdata.mode != r0.mode) || (nco_rdata.pos != pos_x_w);
+    st1_w   = nco_rdata;
+    if (start_w) begin
+      st1_w = '0;
+      st1_w.t = {r0.t + stamp_t'(group_start_lead(r0.mode)), FRAC'(0)};
+      st1_w.p = GROUP_P_NOM;
+      st1_w.run = 1'b1;
+      st1_w.mode = r0.mode;
+      st1_w.ais = 1'b1;
+      st1_w.lane = sel0.sel_b;
+      st1_w.pos = pos_y_w;
+      st1_w.rd = rd_t'(py_w.wbits[15:3]) - rd_t'(CENTRE_BYTES);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r1        <= '0;
+      squelch1  <= 1'b0;
+      sel_b1    <= 1'b0;
+      pos_y1    <= '0;
+      adj1      <= '0;
+      cls1      <= '0;
+      au1       <= '0;
+      since_ok1 <= 1'b0;
+      wbytes1   <= '0;
+      rc1       <= '0;
+      avail1    <= '0;
+    end else begin
+      r1        <= r0;
+      r1.wbits  <= py_w.wbits;
+      r1.st     <= st1_w;
+      squelch1  <= sel0.squelch;
+      sel_b1    <= sel0.sel_b;
+      pos_y1    <= pos_y_w;
+      adj1      <= py_w.adj;
+      cls1      <= py_w.cls;
+      au1       <= au0;
+      since_ok1 <= py_w.since >= C3_SINCE_W'(CENTRE_BYTES);
+      wbytes1   <= rd_t'(py_w.wbits[15:3]);
+      rc1       <= rd_t'(py_w.wbits[15:3]) - rd_t'(CENTRE_BYTES);
+      avail1    <= rd_t'(py_w.wbits[15:3]) - st1_w.rd;
+    end
+  end
+
+  // G2: squelch, AIS exit, copy change, credit and slip
+  rot_t                r2_w;
+  rot_t                r2;
+  logic                ok_w;
+  logic                recentre_w;
+  logic [C3_ADJ_W-1:0] d_tu_w;
+  logic [C3_ADJ_W-1:0] d_au_w;
+  sum_t                change_w;
+
+  always_comb begin
+    r2_w = r1;
+    ok_w = since_ok1 && ($signed(avail1) >= $signed(RD_W'(CENTRE_BYTES)));
+    recentre_w = 1'b0;
+    d_tu_w = adj1 - r1.st.seen;
+    d_au_w = au1 - r1.st.seen_au;
+    change_w = '0;
+    if (d_tu_w == 8'd1) change_w = change_w - tu_credit(r1.mode, cls1);
+    if (d_tu_w == 8'hFF) change_w = change_w + tu_credit(r1.mode, cls1);
+    if (d_au_w == 8'd1) change_w = change_w - au_credit(r1.mode);
+    if (d_au_w == 8'hFF) change_w = change_w + au_credit(r1.mode);
+
+    if (squelch1) begin
+      r2_w.st.ais  = 1'b1;
+      r2_w.st.lane = sel_b1;
+      r2_w.st.pos  = pos_y1;
+      r2_w.st.rd   = wbytes1;
+    end else if (r1.st.ais) begin
+      r2_w.st.lane = sel_b1;
+      r2_w.st.pos  = pos_y1;
+      recentre_w   = ok_w;
+    end else if (sel_b1 != r1.st.lane) begin
+      r2_w.st.lane = sel_b1;
+      r2_w.st.pos  = pos_y1;
+      recentre_w   = ok_w;
+      if (!ok_w) begin
+        r2_w.st.ais = 1'b1;
+        r2_w.st.rd  = rc1;
+      end
+    end else begin
+      r2_w.st.acc = acc_sat(sum_t'(r1.st.acc) + change_w);
+      r2_w.st.seen = adj1;
+      r2_w.st.seen_au = au1;
+      if (!avail_ok(avail1)) begin
+        r2_w.slip  = 1'b1;
+        recentre_w = ok_w;
+        if (!ok_w) r2_w.st.ais = 1'b1;
+      end
+    end
+
+    if (recentre_w) begin
+      r2_w.st.rd  = rc1;
+      r2_w.st.acc = '0;
+      r2_w.st.acq = cfg_i.acq_frames;
+      r2_w.st.ais = 1'b0;
+    end
+    if (recentre_w || r2_w.st.ais) begin
+      r2_w.st.seen    = adj1;
+      r2_w.st.seen_au = au1;
+    end
+    if (r2_w.st.ais) r2_w.st.acc = '0;
+    r2_w.data = !r2_w.st.ais;
+    if (r1.mode == TRIB_E1) r2_w.data = 1'b0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r2 <= '0;
+    end else begin
+      r2 <= r2_w;
+    end
+  end
+
+  // G3 to G7: fill, loop filter, leak and period
+  rot_t           rot_q;
+  logic [   31:0] pe_w;
+  logic [T_W-1:0] tr_w;
+
+  cpd_desync_gloop u_gloop (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cfg_i(cfg_i),
+      .rot_i(r2),
+      .rot_o(rot_q),
+      .pe_o (pe_w),
+      .tr_o (tr_w)
+  );
+
+  // issue, one decision per visit
+  logic                 iss_busy;
+  logic   [VISIT_W-1:0] iss_k;
+  rot_t                 iss_rot;
+  logic   [       31:0] iss_pe;
+  logic   [    T_W-1:0] iss_tr;
+  logic                 iss_on_w;
+  logic                 iss_first_w;
+  rot_t                 rot_w;
+  logic   [       31:0] pe_cur_w;
+  logic   [    T_W-1:0] tr_cur_w;
+  stamp_t               stamp_w;
+  stamp_t               ahead_w;
+  logic                 issue_w;
+  logic                 send_w;
+  logic                 last_w;
+  rd_t                  rd_next_w;
+  logic   [    T_W-1:0] tr_next_w;
+
+  always_comb begin
+    iss_first_w = rot_q.valid;
+    iss_on_w = iss_first_w || iss_busy;
+    rot_w = iss_first_w ? rot_q : iss_rot;
+    pe_cur_w = iss_first_w ? pe_w : iss_pe;
+    tr_cur_w = iss_first_w ? tr_w : iss_tr;
+    stamp_w = tr_cur_w[T_W-1:FRAC];
+    ahead_w = stamp_w - rot_w.t;
+    send_w = iss_on_w && (rot_w.mode != TRIB_E1);
+    issue_w = send_w && (ahead_w[STAMP_W-1:LEAD_W] == '0);
+    tr_next_w = issue_w ? tr_cur_w + T_W'(pe_cur_w) : tr_cur_w;
+    rd_next_w = (issue_w && rot_w.data) ? rot_w.st.rd + 1'b1 : rot_w.st.rd;
+    last_w = iss_on_w && (iss_first_w ? (VISITS == 1) : (int'(iss_k) == int'(VISITS) - 1));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      iss_busy <= 1'b0;
+      iss_k    <= '0;
+      iss_rot  <= '0;
+      iss_pe   <= '0;
+      iss_tr   <= '0;
+    end else begin
+      if (iss_on_w) begin
+        iss_busy      <= !last_w;
+        iss_k         <= iss_first_w ? VISIT_W'(1) : iss_k + 1'b1;
+        iss_rot       <= rot_w;
+        iss_rot.st.rd <= rd_next_w;
+        iss_pe        <= pe_cur_w;
+        iss_tr        <= tr_next_w;
+      end
+    end
+  end
+
+  assign store_a_re_o    = issue_w && rot_w.data && !rot_w.st.lane;
+  assign store_b_re_o    = issue_w && rot_w.data && rot_w.st.lane;
+  assign store_a_raddr_o = {rot_w.st.pos, rot_w.st.rd[C3_STORE_WORD_W+BYTE_SEL_W-1:BYTE_SEL_W]};
+  assign store_b_raddr_o = store_a_raddr_o;
+
+  // write-back after the last visit
+  nco_t  wb_st_w;
+  logic  wb_valid_q;
+  tug3_t wb_group_q;
+  nco_t  wb_st_q;
+
+  always_comb begin
+    wb_st_w = rot_w.st;
+    wb_st_w.rd = rd_next_w;
+    wb_st_w.t = tr_next_w - (T_W'(1) << (FRAC - 1));
+    wb_st_w.lbit = rot_w.lbit;
+    if ((rot_w.fbit != rot_w.st.fbit) && (rot_w.st.acq != '0)) wb_st_w.acq = rot_w.st.acq - 1'b1;
+    wb_st_w.fbit = rot_w.fbit;
+    if (rot_w.mode == TRIB_E1) wb_st_w = '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_valid_q <= 1'b0;
+      wb_group_q <= '0;
+      wb_st_q    <= '0;
+    end else begin
+      wb_valid_q <= last_w;
+      wb_group_q <= rot_w.group;
+      wb_st_q    <= wb_st_w;
+    end
+  end
+
+  logic  nco_we;
+  tug3_t nco_waddr;
+  nco_t  nco_wdata;
+
+  assign nco_we    = init_busy || wb_valid_q;
+  assign nco_waddr = init_busy ? init_idx : wb_group_q;
+  assign nco_wdata = init_busy ? '0 : wb_st_q;
+
+  cpd_ram_1r1w #(
+      .WIDTH ($bits(nco_t)),
+      .DEPTH (TRIB_GROUPS),
+      .ADDR_W(TUG3_W)
+  ) u_nco (
+      .clk    (clk),
+      .we_i   (nco_we),
+      .waddr_i(nco_waddr),
+      .wdata_i(nco_wdata),
+      .re_i   (first_w),
+      .raddr_i(group_w),
+      .rdata_o(nco_rdata)
+  );
+
+  // byte of the visit
+  logic                    o_active_q;
+  logic                    o_valid_q;
+  logic                    o_data_q;
+  logic                    o_lane_q;
+  logic                    o_slip_q;
+  logic   [BYTE_SEL_W-1:0] o_sel_q;
+  stamp_t                  o_stamp_q;
+  logic   [          63:0] word_w;
+  byte_t                   byte_w;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      o_active_q <= 1'b0;
+      o_valid_q  <= 1'b0;
+      o_data_q   <= 1'b0;
+      o_lane_q   <= 1'b0;
+      o_slip_q   <= 1'b0;
+      o_sel_q    <= '0;
+      o_stamp_q  <= '0;
+    end else begin
+      o_active_q <= send_w;
+      o_valid_q  <= issue_w;
+      o_data_q   <= rot_w.data;
+      o_lane_q   <= rot_w.st.lane;
+      o_slip_q   <= iss_first_w && rot_w.slip;
+      o_sel_q    <= rot_w.st.rd[BYTE_SEL_W-1:0];
+      o_stamp_q  <= stamp_w;
+    end
+  end
+
+  assign word_w = o_lane_q ? store_b_i : store_a_i;
+  assign byte_w = o_data_q ? word_w[o_sel_q*8+:8] : 8'hFF;
+
+  // port, aligned with the E1 egress
+  localparam int unsigned PAD = LATENCY - ISSUE_DELAY - 2;
+
+  typedef struct packed {
+    logic   active;
+    logic   valid;
+    byte_t  data;
+    stamp_t stamp;
+    logic   slip;
+  } port_t;
+
+  port_t port_pipe[  PAD+1];
+  e1_t   slot_pipe[LATENCY];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i <= int'(PAD); i++) port_pipe[i] <= '0;
+      for (int i = 0; i < int'(LATENCY); i++) slot_pipe[i] <= '0;
+    end else begin
+      port_pipe[0] <= '{
+          active: o_active_q,
+          valid: o_valid_q,
+          data: byte_w,
+          stamp: o_stamp_q,
+          slip: o_slip_q
+      };
+      for (int i = 1; i <= int'(PAD); i++) port_pipe[i] <= port_pipe[i-1];
+      slot_pipe[0] <= slot_i;
+      for (int i = 1; i < int'(LATENCY); i++) slot_pipe[i] <= slot_pipe[i-1];
+    end
+  end
+
+  assign slot_o   = slot_pipe[LATENCY-1];
+  assign active_o = port_pipe[PAD].active;
+  assign valid_o  = port_pipe[PAD].valid;
+  assign data_o   = port_pipe[PAD].data;
+  assign stamp_o  = port_pipe[PAD].stamp;
+  assign slip_o   = port_pipe[PAD].slip;
+
+`ifndef SYNTHESIS
+  logic signed [RD_W-1:0] avail_iss_w;
+
+  assign avail_iss_w = rd_t'(iss_rot.wbits[15:3]) - iss_rot.st.rd;
+
+  cpd_a_visit_steps :
+  assert property (@(posedge clk) disable iff (!rst_n) (visit_i && $past(
+      visit_i
+  )) |-> (int'(slot_i) == ((int'($past(
+      slot_i
+  )) + 1) % int'(E1S))));
+  cpd_a_one_rotation_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n) rot_q.valid |-> !iss_busy);
+  cpd_a_issue_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue_w |-> (ahead_w >= stamp_t'(GROUP_EGRESS_LEAD - 2 * 1792 - 256)));
+  cpd_a_no_read_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (iss_busy && issue_w && rot_w.data) |-> (avail_iss_w >= 1));
+  cpd_a_one_store_read :
+  assert property (@(posedge clk) disable iff (!rst_n) !(store_a_re_o && store_b_re_o));
+  cpd_a_writeback_not_read :
+  assert property (@(posedge clk) disable iff (!rst_n) (nco_we && first_w && !init_busy) |-> (nco_waddr != group_w));
+`endif
+
+endmodule

@@ -122,8 +122,6 @@ module cpd_desync_c3_tb
   int          fd_in;
   int          fd_out;
   int          cyc;
-  int          acc_e3;
-  int          acc_ds3;
   logic [63:0] v_beat_a;
   logic [63:0] v_beat_b;
   logic [31:0] v_ctl;
@@ -146,6 +144,13 @@ module cpd_desync_c3_tb
       au_adj_b[s] <= v_ctl[21:14];
     end
   endtask
+
+  // the group engine takes the time base of the cycle in which the visit it is shown reaches its port
+  localparam int unsigned PORT_LATENCY = 13;
+
+  function automatic stamp_t time_base(int c, int unsigned step);
+    return stamp_t'(((longint'(c) + PORT_LATENCY) * step) / GTB_MOD);
+  endfunction
 
   function automatic cpd_tx_time_t time_of(int c);
     cpd_tx_time_t t;
@@ -191,10 +196,8 @@ module cpd_desync_c3_tb
     done = 1'b0;
     cyc = 0;
     cycles = 0;
-    acc_e3 = 0;
-    acc_ds3 = 0;
-    gtb_e3 = '0;
-    gtb_ds3 = '0;
+    gtb_e3 = time_base(0, GTB_STEP_E3);
+    gtb_ds3 = time_base(0, GTB_STEP_DS3);
     tm = time_of(0);
     slot = '0;
     visit = 1'b0;
@@ -225,20 +228,14 @@ module cpd_desync_c3_tb
   always @(posedge clk) begin
     if (!done) begin
       bit ok;
-      int sum_e3;
-      int sum_ds3;
       read_line(ok);
       if (!ok) begin
         done <= 1'b1;
         $fclose(fd_out);
       end else begin
         apply_line();
-        sum_e3  = acc_e3 + int'(GTB_STEP_E3);
-        sum_ds3 = acc_ds3 + int'(GTB_STEP_DS3);
-        gtb_e3 <= gtb_e3 + stamp_t'(sum_e3 / int'(GTB_MOD));
-        gtb_ds3 <= gtb_ds3 + stamp_t'(sum_ds3 / int'(GTB_MOD));
-        acc_e3 <= sum_e3 % int'(GTB_MOD);
-        acc_ds3 <= sum_ds3 % int'(GTB_MOD);
+        gtb_e3 <= time_base(cyc + 1, GTB_STEP_E3);
+        gtb_ds3 <= time_base(cyc + 1, GTB_STEP_DS3);
         tm <= time_of(cyc + 1);
         slot <= e1_t'((cyc + 1) % int'(E1S));
         visit <= 1'b1;

@@ -21,7 +21,6 @@ module cpd_desync_c3
   localparam int unsigned NBITS_W = 4;
   localparam int unsigned LAST_COL = VC3_COLS - 1;
   localparam int unsigned LAST_ROW = ROWS - 1;
-  localparam int unsigned PTR_MOD = TU3_OFFSETS;
   localparam int unsigned SINCE_MAX = (1 << C3_SINCE_W) - 1;
 
   typedef enum logic [2:0] {
@@ -50,6 +49,7 @@ module cpd_desync_c3
     logic [WORD_W-1:0]     word;
     logic [C3_ADJ_W-1:0]   adj;
     logic [1:0]            cls;
+    logic [1:0]            acls;
     logic [C3_SINCE_W-1:0] since;
   } c3_state_t;
 
@@ -65,6 +65,7 @@ module cpd_desync_c3
     logic                 dec;
     logic                 ndf;
     logic [1:0]           cls;
+    logic [1:0]           acls;
     logic [FRAME_W-1:0]   frame;
   } c3_beat_t;
 
@@ -112,8 +113,8 @@ module cpd_desync_c3
   c3_beat_t             b1;
   c3_beat_t             b0_w;
   cpd_trib_mode_e       mode0_w;
-  logic           [9:0] ptr_low_w;
   logic           [6:0] ptr_col_w;
+  logic           [6:0] cross_now_w;
   logic           [6:0] cross_w;
   logic                 last_row_w;
   int                   j_w;
@@ -123,17 +124,19 @@ module cpd_desync_c3
     j_w = int'(beat_i.col) - 1;
     last_row_w = (beat_i.row == ROW_W'(2)) || (beat_i.row == ROW_W'(5)) || (beat_i.row == ROW_W'(8));
 
-    // the lower of the two pointers of the adjustment, modulo 85 by subtraction
-    if (beat_i.inc) begin
-      ptr_low_w = (beat_i.ptr == '0) ? 10'(PTR_MOD - 1) : 10'(beat_i.ptr - 1'b1);
-    end else begin
-      ptr_low_w = 10'(beat_i.ptr);
-    end
-    ptr_col_w = 7'(ptr_low_w);
+    // crossing column at the pointer in force, modulo 85 by subtraction, and one further on for an
+    // increment, whose crossing column belongs to the pointer before it
+    ptr_col_w = 7'(beat_i.ptr);
     for (int k = 1; k < int'(ROWS); k++) begin
-      if (ptr_low_w >= 10'(k * VC3_COLS)) ptr_col_w = 7'(ptr_low_w - 10'(k * VC3_COLS));
+      if (beat_i.ptr >= tu3_ptr_t'(k * VC3_COLS))
+        ptr_col_w = 7'(beat_i.ptr - tu3_ptr_t'(k * VC3_COLS));
     end
-    cross_w = (ptr_col_w == 7'(LAST_COL)) ? 7'd0 : 7'(LAST_COL) - ptr_col_w;
+    cross_now_w = (ptr_col_w == 7'(LAST_COL)) ? 7'd0 : 7'(LAST_COL) - ptr_col_w;
+    if (beat_i.inc) begin
+      cross_w = (cross_now_w == 7'(LAST_COL)) ? 7'd0 : cross_now_w + 1'b1;
+    end else begin
+      cross_w = cross_now_w;
+    end
 
     b0_w = '0;
     b0_w.valid = beat_i.valid && (mode0_w != TRIB_E1);
@@ -146,6 +149,7 @@ module cpd_desync_c3
     b0_w.dec = beat_i.dec;
     b0_w.ndf = beat_i.ndf;
     b0_w.cls = credit_class(mode0_w, int'(cross_w));
+    b0_w.acls = credit_class(mode0_w, int'(cross_now_w));
     b0_w.frame = frame_i;
     if (beat_i.col == '0) begin
       b0_w.kind = BYTE_R;
@@ -282,6 +286,7 @@ module cpd_desync_c3
       nx_w.cls = b1.cls;
     end
 
+    nx_w.acls  = b1.acls;
     nx_w.live  = 1'b1;
     nx_w.mode  = b1.mode;
     nx_w.row   = b1.row;
@@ -315,6 +320,7 @@ module cpd_desync_c3
       pub_rdata_o.wbits <= state[pub_raddr_i].wbits;
       pub_rdata_o.adj   <= state[pub_raddr_i].adj;
       pub_rdata_o.cls   <= state[pub_raddr_i].cls;
+      pub_rdata_o.acls  <= state[pub_raddr_i].acls;
       pub_rdata_o.since <= state[pub_raddr_i].since;
       pub_rdata_o.frame <= state[pub_raddr_i].frame;
     end
@@ -343,6 +349,9 @@ module cpd_desync_c3
   assert property (@(posedge clk) disable iff (!rst_n) beat_i.valid |-> (int'(beat_i.tug3) < int'(TUG3S)));
   cpd_a_one_adjustment :
   assert property (@(posedge clk) disable iff (!rst_n) beat_i.valid |-> !(beat_i.inc && beat_i.dec));
+  cpd_a_pending_bits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    b1.valid |-> ((nx_w.part >> nx_w.wbits[2:0]) == '0));
   cpd_a_ptr_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     (beat_i.valid && (beat_i.inc || beat_i.dec)) |-> (int'(beat_i.ptr) < int'(TU3_OFFSETS)));

@@ -13,6 +13,7 @@ package cpd_desync_c3_pkg;
     logic [15:0]           wbits;
     logic [C3_ADJ_W-1:0]   adj;
     logic [1:0]            cls;
+    logic [1:0]            acls;
     logic [C3_SINCE_W-1:0] since;
     logic [FRAME_W-1:0]    frame;
   } cpd_c3_pub_t;
@@ -55,6 +56,7 @@ package cpd_desync_c3_pkg;
     logic [7:0]                    acq;
     logic                          fbit;
     logic                          lbit;
+    logic                          room;
   } cpd_group_nco_t;
 
   // one rotation of a group, passed between the engine and its loop

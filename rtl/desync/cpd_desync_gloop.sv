@@ -48,15 +48,23 @@ module cpd_desync_gloop
   logic           [PHASE_W-1:0] phase_w;
   stamp_t                       lead_w;
   cpd_group_nco_t               st1_w;
+  logic                         defer_w;
 
+  // a step back waits for a rotation whose first byte was at least one sixteenth clear of being due, so
+  // that it never makes a byte due that the last pass found not due
   always_comb begin
     phase_w = (PHASE_W'(rot_i.wbits) << TICK_W) - (PHASE_W'(rot_i.st.rd) << BYTE_TICKS_SHIFT);
     lead_w  = rot_i.st.t[T_W-1:FRAC] - rot_i.t;
     st1_w   = rot_i.st;
+    defer_w = 1'b0;
     if (rot_i.data && (rot_i.lbit != rot_i.st.lbit)) begin
       if (rot_i.st.acc >= acc_t'(LEAK_Q)) begin
-        st1_w.acc = rot_i.st.acc - acc_t'(LEAK_Q);
-        st1_w.t   = rot_i.st.t - (T_W'(1) << FRAC);
+        if (rot_i.st.room) begin
+          st1_w.acc = rot_i.st.acc - acc_t'(LEAK_Q);
+          st1_w.t   = rot_i.st.t - (T_W'(1) << FRAC);
+        end else begin
+          defer_w = 1'b1;
+        end
       end else if (rot_i.st.acc <= -acc_t'(LEAK_Q)) begin
         st1_w.acc = rot_i.st.acc + acc_t'(LEAK_Q);
         st1_w.t   = rot_i.st.t + (T_W'(1) << FRAC);
@@ -70,10 +78,11 @@ module cpd_desync_gloop
       acc1_q <= '0;
       fill_q <= '0;
     end else begin
-      r1     <= rot_i;
-      r1.st  <= st1_w;
-      acc1_q <= rot_i.st.acc;
-      fill_q <= FILL_W'($signed(phase_w)) + FILL_W'($signed(lead_w));
+      r1      <= rot_i;
+      r1.st   <= st1_w;
+      r1.lbit <= defer_w ? rot_i.st.lbit : rot_i.lbit;
+      acc1_q  <= rot_i.st.acc;
+      fill_q  <= FILL_W'($signed(phase_w)) + FILL_W'($signed(lead_w));
     end
   end
 

@@ -49,6 +49,9 @@ module cpd_desync_group
   localparam int signed ACC_MAX = (1 << (ACC_W - 1)) - 1;
   localparam int signed ACC_MIN = -(1 << (ACC_W - 1));
   localparam int unsigned BYTE_SEL_W = 3;
+  // largest advance of a group time base in one rotation
+  localparam int unsigned ROT_MAX_E3 = (E1S * GTB_STEP_E3 + GTB_MOD - 1) / GTB_MOD;
+  localparam int unsigned ROT_MAX_DS3 = (E1S * GTB_STEP_DS3 + GTB_MOD - 1) / GTB_MOD;
 
   typedef logic [RD_W-1:0] rd_t;
   typedef logic signed [ACC_W-1:0] acc_t;
@@ -70,22 +73,35 @@ module cpd_desync_group
   function automatic sum_t tu_credit(input cpd_trib_mode_e mode, input logic [1:0] cls);
     if (mode == TRIB_DS3) begin
       unique case (cls)
-        2'd0: return sum_t'(29593);
-        2'd1: return sum_t'(29974);
-        2'd2: return sum_t'(29831);
-        default: return sum_t'(29609);
+        2'd0: return sum_t'(28278);
+        2'd1: return sum_t'(30098);
+        2'd2: return sum_t'(29415);
+        default: return sum_t'(28353);
       endcase
     end
     unique case (cls)
-      2'd0: return sum_t'(22734);
-      2'd1: return sum_t'(23115);
-      2'd2: return sum_t'(22996);
-      default: return sum_t'(23107);
+      2'd0: return sum_t'(21724);
+      2'd1: return sum_t'(23544);
+      2'd2: return sum_t'(22976);
+      default: return sum_t'(23506);
     endcase
   endfunction
 
-  function automatic sum_t au_credit(input cpd_trib_mode_e mode);
-    return (mode == TRIB_DS3) ? sum_t'(29593) : sum_t'(22734);
+  function automatic sum_t au_credit(input cpd_trib_mode_e mode, input logic [1:0] cls);
+    if (mode == TRIB_DS3) begin
+      unique case (cls)
+        2'd0: return sum_t'(28278);
+        2'd1: return sum_t'(29370);
+        2'd2: return sum_t'(28960);
+        default: return sum_t'(28323);
+      endcase
+    end
+    unique case (cls)
+      2'd0: return sum_t'(21724);
+      2'd1: return sum_t'(22816);
+      2'd2: return sum_t'(22475);
+      default: return sum_t'(22793);
+    endcase
   endfunction
 
   function automatic slot_t slot_of(input tug3_t tug3);
@@ -181,6 +197,7 @@ module cpd_desync_group
   tug3_t                      pos_y1;
   logic        [C3_ADJ_W-1:0] adj1;
   logic        [         1:0] cls1;
+  logic        [         1:0] acls1;
   logic        [C3_ADJ_W-1:0] au1;
   logic                       since_ok1;
   rd_t                        wbytes1;
@@ -215,6 +232,7 @@ module cpd_desync_group
       pos_y1    <= '0;
       adj1      <= '0;
       cls1      <= '0;
+      acls1     <= '0;
       au1       <= '0;
       since_ok1 <= 1'b0;
       wbytes1   <= '0;
@@ -229,6 +247,7 @@ module cpd_desync_group
       pos_y1    <= pos_y_w;
       adj1      <= py_w.adj;
       cls1      <= py_w.cls;
+      acls1     <= py_w.acls;
       au1       <= au0;
       since_ok1 <= py_w.since >= C3_SINCE_W'(CENTRE_BYTES);
       wbytes1   <= rd_t'(py_w.wbits[15:3]);
@@ -255,8 +274,8 @@ module cpd_desync_group
     change_w = '0;
     if (d_tu_w == 8'd1) change_w = change_w - tu_credit(r1.mode, cls1);
     if (d_tu_w == 8'hFF) change_w = change_w + tu_credit(r1.mode, cls1);
-    if (d_au_w == 8'd1) change_w = change_w - au_credit(r1.mode);
-    if (d_au_w == 8'hFF) change_w = change_w + au_credit(r1.mode);
+    if (d_au_w == 8'd1) change_w = change_w - au_credit(r1.mode, acls1);
+    if (d_au_w == 8'hFF) change_w = change_w + au_credit(r1.mode, acls1);
 
     if (squelch1) begin
       r2_w.st.ais  = 1'b1;
@@ -395,6 +414,7 @@ module cpd_desync_group
     wb_st_w.lbit = rot_w.lbit;
     if ((rot_w.fbit != rot_w.st.fbit) && (rot_w.st.acq != '0)) wb_st_w.acq = rot_w.st.acq - 1'b1;
     wb_st_w.fbit = rot_w.fbit;
+    wb_st_w.room = (tr_next_w[T_W-1:FRAC] - rot_w.t) > stamp_t'(GROUP_EGRESS_LEAD);
     if (rot_w.mode == TRIB_E1) wb_st_w = '0;
   end
 
@@ -510,6 +530,10 @@ module cpd_desync_group
 
   assign avail_iss_w = rd_t'(iss_rot.wbits[15:3]) - iss_rot.st.rd;
 
+  stamp_t issue_floor_w;
+
+  assign issue_floor_w = stamp_t'(GROUP_EGRESS_LEAD - ((rot_w.mode == TRIB_DS3) ? ROT_MAX_DS3 : ROT_MAX_E3));
+
   cpd_a_visit_steps :
   assert property (@(posedge clk) disable iff (!rst_n) (visit_i && $past(
       visit_i
@@ -519,8 +543,7 @@ module cpd_desync_group
   cpd_a_one_rotation_at_a_time :
   assert property (@(posedge clk) disable iff (!rst_n) rot_q.valid |-> !iss_busy);
   cpd_a_issue_window :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    issue_w |-> (ahead_w >= stamp_t'(GROUP_EGRESS_LEAD - 2 * 1792 - 256)));
+  assert property (@(posedge clk) disable iff (!rst_n) issue_w |-> (ahead_w >= issue_floor_w));
   cpd_a_no_read_ahead :
   assert property (@(posedge clk) disable iff (!rst_n)
     (iss_busy && issue_w && rot_w.data) |-> (avail_iss_w >= 1));

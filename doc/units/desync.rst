@@ -604,6 +604,9 @@ written ``(a - b) mod 2^k`` is taken as a signed k-bit number where it is compar
    * - ``fbit``, ``lbit``
      - 1, 1
      - Last-seen frame bit and leak bit.
+   * - ``room``
+     - 1
+     - The first byte that the last pass left for later was more than 4,096 sixteenths ahead of its ``t``.
 
 .. list-table:: Group loop constants
    :header-rows: 1
@@ -640,26 +643,14 @@ written ``(a - b) mod 2^k`` is taken as a signed k-bit number where it is compar
      - 10, 19
      - 10, 19
      - Offsets added to the configured shifts
-   * - ``C_TU[0]``
-     - 22734
-     - 29593
-     - TU-3 adjustment, no data in the crossing column
-   * - ``C_TU[1]``
-     - 23115
-     - 29974
-     - TU-3 adjustment, nine data bytes in the crossing column
-   * - ``C_TU[2]``
-     - 22996
-     - 29831
-     - TU-3 adjustment, crossing C-3 column 81 (E3) or 2 (DS3)
-   * - ``C_TU[3]``
-     - 23107
-     - 29609
-     - TU-3 adjustment, crossing C-3 column 82 (E3) or 57 (DS3)
-   * - ``C_AU``
-     - 22734
-     - 29593
-     - AU-4 adjustment of the carrying VC-4
+   * - ``C_TU[0..3]``
+     - 21724, 23544, 22976, 23506
+     - 28278, 30098, 29415, 28353
+     - TU-3 adjustment, by credit class 0 to 3
+   * - ``C_AU[0..3]``
+     - 21724, 22816, 22475, 22793
+     - 28278, 29370, 28960, 28323
+     - AU-4 adjustment of the carrying VC-4, by credit class 0 to 3
    * - ``LEAK_Q``
      - 256
      - 256
@@ -677,15 +668,21 @@ same configured shifts.
 Leak credits
 ~~~~~~~~~~~~
 
-The credits are worked out as for the TU-12. A TUG-3 has 86 x 9 = 774 byte slots per frame, so one slot is
-D / 774 UI of the tributary, with D = 4296 data bits per frame for an E3 and 5592 for a DS3. A TU-3
-adjustment moves every VC-3 byte by one slot, except the byte at TUG-3 column 86 of each row, which moves to
-column 2 of the next row past column 1 and so moves by two. The VC-3 column that sits at TUG-3 column 86 is
-the crossing column ``cx = (84 - (p mod 85)) mod 85``, where p is the lower of the pointers before and after
-the adjustment (offset 0 is the byte after H3, as in ITU-T G.707, 8.2). With X the mean data bits per frame
-in the nine bytes of that column, the mean delay of the data bits is ``(D + X) / 774`` UI. ``C_TU`` is that
-amount in units of 1/4096 UI, rounded to nearest, for the four values X takes. VC-3 column c holds C-3 column
-j = c - 1, and a justification bit counts at its nominal mean (one half for an E3, one third for a DS3).
+A credit is the mean delay that an adjustment gives the tributary's data bits, in units of 1/4096 UI and
+rounded to nearest. It is worked out in VC-4 byte times (1/19.44 MHz), and one byte time is 34,368/19,440 E3
+UI or 44,736/19,440 DS3 UI. TUG-3 columns are numbered from 0 (H1, H2, H3 and fixed stuff) to 85 as in
+the interface specification, and consecutive columns of one TUG-3 are three VC-4 byte times apart.
+
+A TU-3 adjustment moves every VC-3 byte to the next TUG-3 column, three byte times later, except the byte in
+column 85 of each row. That byte passes column 0 of the next row and the 12 VC-4 columns of section overhead,
+VC-4 path overhead and fixed stuff ahead of it, and so moves by 18 byte times. An AU-4 adjustment of the VC-4
+that carries the copy moves the whole TUG-3 by three byte times, except column 85, which passes the nine
+section overhead columns and moves by 12. The VC-3 column in TUG-3 column 85 is the crossing column
+``cx = (84 - (p mod 85)) mod 85``. For a TU-3 adjustment p is the lower of the pointers before and after it,
+and for an AU-4 adjustment it is the pointer in force. With D the nominal data bits per frame (4,296 for an
+E3, 5,592 for a DS3) and X those of the crossing column, the mean delay is ``3 + 15 X / D`` byte times for a
+TU-3 adjustment and ``3 + 9 X / D`` for an AU-4 adjustment. VC-3 column c holds C-3 column j = c - 1, and a
+justification bit counts at its nominal mean (one half for an E3, one third for a DS3).
 
 .. list-table:: Credit class of the crossing column
    :header-rows: 1
@@ -706,9 +703,9 @@ j = c - 1, and a justification bit counts at its nominal mean (one half for an E
      - j = 82, X = 70.5 (six data bytes, three of 7 data bits and S2)
      - j = 57, X = 3 (nine S bits)
 
-An AU-4 adjustment of the VC-4 that carries the copy moves the whole TUG-3 by one of its slots, so
-``C_AU = 4096 D / 774`` rounded, the same as class 0. The passage of the moved VC-4 bytes over the section
-overhead is not credited, as for the TU-12. It leaves up to 0.3 UI, which the loop removes by itself.
+The destuffer publishes two classes for each TUG-3. ``cls`` is the class of the last TU-3 adjustment, taken
+from the crossing column at the lower pointer, and ``acls`` is the class at the pointer in force, taken from
+the ``ptr`` field of every beat.
 
 Rotation inputs
 ~~~~~~~~~~~~~~~
@@ -724,13 +721,14 @@ published entry, which is the one left by every beat presented at least two cycl
    * - m
      - The group's mode. E1 ends the rotation with ``run = 0`` and no byte.
    * - t
-     - The group time base of rate m (``gtb_e3_i`` or ``gtb_ds3_i``)
+     - The group time base of rate m in the cycle in which the first visit reaches the port (``gtb_e3_i`` or
+       ``gtb_ds3_i``, which run 13 cycles ahead). This is t0 of the egress rule of the interface specification.
    * - y, ``pos_y``, squelch
      - Selected copy, its TUG-3 index and the defect of the selected copy, from the group selection
-   * - ``W_y``, ``adj_y``, ``cls_y``, ``since_y``
-     - Published entry of TUG-3 ``pos_y`` in lane y (written-bit count modulo 2^16, TU-3 adjustment count, credit
-       class of the last adjustment, bytes written since the last restart saturating at 127). ``since_y`` is
-       taken as 0 when ``tm_i.frame`` is 2 or more ahead (modulo 2^16) of the entry's frame.
+   * - ``W_y``, ``adj_y``, ``cls_y``, ``acls_y``, ``since_y``
+     - Published entry of TUG-3 ``pos_y`` in lane y (written-bit count modulo 2^16, TU-3 adjustment count, the
+       two credit classes, bytes written since the last restart saturating at 127). ``since_y`` is taken as 0
+       when ``tm_i.frame`` is 2 or more ahead (modulo 2^16) of the entry's frame.
    * - ``au_y``
      - AU-4 adjustment count of lane y for VC-4 slot ``floor(pos_y / 3)``
    * - frame bit, leak bit
@@ -746,8 +744,8 @@ and ``((W_y >> 3) - I) mod 2^13`` >= 56. Where a step asks for a re-centre that 
 
 1. Path start. If ``run`` = 0, ``mode`` differs from m, or ``pos`` differs from the TUG-3 that the selection
    now gives for copy ``lane``, then ``T = (t + START_LEAD) << 24``, ``P = P_NOM``, ``acc = 0``,
-   ``seen = seen_au = acq = 0``, ``fbit = lbit = 0``, ``run = 1``, ``mode = m``, ``ais = 1``, ``lane = y``,
-   ``pos = pos_y`` and ``I = (W_y >> 3) - 56``.
+   ``seen = seen_au = acq = 0``, ``fbit = lbit = room = 0``, ``run = 1``, ``mode = m``, ``ais = 1``,
+   ``lane = y``, ``pos = pos_y`` and ``I = (W_y >> 3) - 56``.
 2. Squelch. If squelch = 1, then ``ais = 1``, ``lane = y``, ``pos = pos_y`` and ``I = W_y >> 3``.
 3. AIS exit. Otherwise, if ``ais`` = 1, a re-centre is asked for.
 4. Copy change. Otherwise, if y differs from ``lane``, a re-centre is asked for, and if it is refused,
@@ -757,8 +755,9 @@ If ``ais`` = 1 after these steps the rotation is an AIS rotation: ``seen = adj_y
 ``acc = 0``, ``Pe = P_NOM``, and it continues at step 11 with the byte 0xFF. Otherwise it is a data rotation:
 
 5. Credit. ``d = (adj_y - seen) mod 256`` and ``a = (au_y - seen_au) mod 256``. The change is
-   ``-C_TU[cls_y]`` for d = 1, ``+C_TU[cls_y]`` for d = 255, 0 otherwise, plus ``-C_AU`` for a = 1, ``+C_AU``
-   for a = 255, 0 otherwise. ``acc = sat(acc + change)``, then ``seen = adj_y`` and ``seen_au = au_y``.
+   ``-C_TU[cls_y]`` for d = 1, ``+C_TU[cls_y]`` for d = 255, 0 otherwise, plus ``-C_AU[acls_y]`` for a = 1,
+   ``+C_AU[acls_y]`` for a = 255, 0 otherwise. ``acc = sat(acc + change)``, then ``seen = adj_y`` and
+   ``seen_au = au_y``.
 6. Slip. ``avail = ((W_y >> 3) - I) mod 2^13``. If ``avail`` < 21 or ``avail`` > 96, the slip output pulses
    and a re-centre is asked for. If it is refused, the rotation becomes an AIS rotation as above.
 7. Fill. ``fill = ((16 W_y - 128 I) mod 2^20) + ((T[39:24] - t) mod 2^16)``, both terms signed.
@@ -766,28 +765,35 @@ If ``ais`` = 1 after these steps the rotation is an AIS rotation: ``seen = adj_y
 9. Loop filter. If ``acq`` is not 0, ``kp = acq_kp_shift + 10`` and ``ki = acq_ki_shift + 19``, otherwise
    ``kp = kp_shift + 10`` and ``ki = ki_shift + 19``. ``P = clamp(P - (E >> ki), P_MIN, P_MAX)``, then
    ``Pe = clamp(P - (E >> kp), P_MIN, P_MAX)`` with the new ``P``.
-10. Leak. If the leak bit differs from ``lbit``: when ``acc`` >= 256, ``acc = acc - 256`` and
-    ``T = T - 2^24``; when ``acc`` <= -256, ``acc = acc + 256`` and ``T = T + 2^24``.
+10. Leak. If the leak bit differs from ``lbit``: when ``acc`` >= 256 and ``room`` = 1, ``acc = acc - 256``
+    and ``T = T - 2^24``; when ``acc`` >= 256 and ``room`` = 0, the step is deferred; when ``acc`` <= -256,
+    ``acc = acc + 256`` and ``T = T + 2^24``. Steps 7 to 9 use the values from before this step.
 11. Issue. At each of the group's 21 visits in turn, ``stamp = ((T + 2^23) >> 24) mod 2^16``. If
     ``(stamp - t) mod 2^16`` < 4096, taken unsigned, the visit issues one byte with this stamp and
     ``T = T + Pe``. On a data rotation the byte is store byte ``I`` mod 128 of TUG-3 ``pos`` in lane
     ``lane``, and ``I = I + 1``. An AIS rotation issues 0xFF and leaves ``I``.
-12. Frame and leak bits. ``lbit`` takes the leak bit. If the frame bit differs from ``fbit`` and ``acq`` is
-    not 0, ``acq = acq - 1``. ``fbit`` takes the frame bit.
+12. Frame and leak bits. ``lbit`` takes the leak bit, except after a deferred step, when it keeps its value so
+    that the next rotation tries the step again. If the frame bit differs from ``fbit`` and ``acq`` is not 0,
+    ``acq = acq - 1``. ``fbit`` takes the frame bit. ``room`` is 1 if ``(((T + 2^23) >> 24) - t) mod 2^16``,
+    taken unsigned with the ``T`` left by step 11, is more than 4096, and 0 otherwise.
 
-The issue test of step 11 is the egress rule itself: every byte leaves at the first visit at which its stamp is
-less than 4096 sixteenths ahead of the group time base sampled at the group's first visit of that rotation.
-Because ``Pe`` is at least 120, a rotation issues at most 20 bytes, and ``AVAIL_MIN`` covers them. A TU-3
-increment lowers the fill by ``C_TU`` on average and the credit lowers ``acc`` by the same amount, so the
-loop sees no step, and the leak moves the output phase back by 1/16 UI every 2^leak_rate half frames. At
-``leak_rate`` = 0 the largest credit (29974) is absorbed in 117 half frames.
+The issue test of step 11 is the egress rule itself: each pass issues every byte whose stamp is less than 4,096
+ahead of t. A pass stops at the first byte that is not due, so the next pass starts with a byte at least 4,096
+ahead of the last t, and therefore at least 4,096 - R ahead of its own. A leak step back could bring that byte
+to 4,095, which is why it waits for ``room``. Because ``Pe`` is at least 120, a pass issues at most 20 bytes,
+and ``AVAIL_MIN`` covers them.
+
+A TU-3 increment lowers the fill by ``C_TU`` on average and the credit lowers ``acc`` by the same amount, so
+the loop sees no step, and the leak moves the output phase back by 1/16 UI every 2^leak_rate half frames. At
+``leak_rate`` = 0 the largest single credit (30098) is absorbed in 118 half frames.
 
 Group ports
 ~~~~~~~~~~~
 
 The engine follows its own visit count ``slot_i``, which advances by one every cycle. Slot 21g is the first visit
 of group g. Its byte, if any, reaches the port exactly 13 cycles after the visit, as on the E1 egress, so the two
-engines can share the bus slot by slot.
+engines can share the bus slot by slot. Neither the engine nor the C-3 destuffers are instantiated in
+``cpd_desync`` yet.
 
 .. list-table:: ``cpd_desync_group``
    :header-rows: 1
@@ -800,7 +806,8 @@ engines can share the bus slot by slot.
      - Loop settings of the E1 loop, transmit timing (frame position and count)
    * - ``gtb_e3_i``, ``gtb_ds3_i``
      - in
-     - Group time bases, sixteenths of a nominal E3 or DS3 UI
+     - Group time bases 13 cycles ahead, that is the values of ``trib_time_e3`` and ``trib_time_ds3`` in the
+       cycle in which the visit now presented reaches the port
    * - ``visit_i``, ``slot_i``
      - in
      - Visit count of the egress rotation
@@ -839,7 +846,8 @@ C-3 destuffer
 registers, because the bytes of one TUG-3 are three cycles apart at N = 1. A beat is registered, then destuffed
 and assembled in the next cycle, so the state of a beat is written before the following beat of the same TUG-3
 is read. The mapping of every TUG-3 (``mode_i``, E1 for a TUG-3 without a TU-3) is an input, because the C2
-label is the same for both mappings. Beats of a TUG-3 in E1 mode are dropped.
+label is the same for both mappings. Beats of a TUG-3 in E1 mode are dropped. Every beat carries the pointer
+in force in ``ptr``.
 
 The byte layouts are those of ITU-T G.707, 10.1.2.1 and 10.1.2.2, by C-3 column j (VC-3 column j + 1):
 
@@ -866,14 +874,14 @@ The byte layouts are those of ITU-T G.707, 10.1.2.1 and 10.1.2.2, by C-3 column 
      - RRRRRRC1C2, R, RRRRRRRS1, S2IIIIIII
 
 Every other byte is data. The DS3 vote restarts at byte j = 2 of every row and the E3 votes at byte j = 38 of
-rows 0, 3 and 6. An S bit carries data when at most two of its five C bits are 1.
+rows 0, 3 and 6. An S bit carries data when at most two of its five C bits are 1, and only then does it join the
+pending bits of the byte in progress.
 
 A beat restarts its TUG-3 when the TUG-3 has not been seen since reset, its mapping changed, its row and column
 do not follow those of the previous beat, it carries ``ndf``, or ``frame_i`` has advanced by 2 or more since the
 previous beat. A restart clears the votes and the count ``since``, and data is taken again from the next beat
 at row 0, column 0. Bits of an unfinished byte are kept, and the byte they complete is not counted in
-``since``. ``adj`` counts ``inc`` up and ``dec`` down, and ``cls`` takes the credit class from ``ptr``, which
-is the pointer in force after the adjustment.
+``since``. ``adj`` counts ``inc`` up and ``dec`` down.
 
 Each lane has a store of 128 bytes per TUG-3 in a ``cpd_ram_1r1w`` of 16 x 3N words of 64 bits, written from
 flops one cycle after the byte completes. Byte b of a TUG-3 is placed in word ``(b >> 3) mod 16`` at bits
@@ -886,12 +894,18 @@ Testbench
 
 ``dv/unit/test_desync_c3.py`` drives two ``cpd_desync_c3`` lanes and the group engine through the harness
 ``dv/unit/cpd_desync_c3_tb.sv``, which plays a stimulus file cycle by cycle and records every issued byte and
-slip. The stimulus comes from an E3 or DS3 source and an asynchronous C-3 mapper written in the test from ITU-T
-G.707, with justification from the fill of the source buffer, one wrong C bit in a third of the opportunities,
-and the TU-3 placed in its TUG-3 at a chosen pointer with scripted increments and decrements. Phase is the
-stamp against the ideal departure time of the byte's first source bit. The loop settings are
-``acq_frames`` = 64, ``acq_kp_shift`` = ``acq_ki_shift`` = 0, ``kp_shift`` = 6, ``ki_shift`` = 12 and
-``leak_rate`` = 0.
+slip. The stimulus comes from E3 and DS3 sources and an asynchronous C-3 mapper written in the test from ITU-T
+G.707, one wrong C bit in a third of the opportunities, and the TU-3 placed in its TUG-3 at a chosen pointer
+with scripted TU-3 and AU-4 adjustments. The mapper decides each opportunity from its own buffer at the cycle
+in which it sends the byte, on its own VC-3 frame timing, so an adjustment made after it reaches the lane as
+it would in a network. Phase is the stamp against the ideal departure time of the byte's first source bit. The
+predicted effect of an adjustment is the mean change of the byte cycles, weighted by their data bits, over a
+VC-3 after it. The loop settings are those of the E1 testbench (``acq_frames`` = 120, ``acq_kp_shift`` = 2,
+``acq_ki_shift`` = 3, ``kp_shift`` = 6, ``ki_shift`` = 12, ``leak_rate`` = 0), because the E1s and the groups
+share them. Every test checks for every group that each bit leaves once and in order after all-ones, that no
+slip occurs, and the egress rule for every pass (``4,096 - R <= stamp - t0 < 4,096``, one byte per visit from
+the first visit, no due byte held back). Acquisition ends near frame 123, so jitter is measured over every
+32-frame window from frame 124.
 
 .. list-table::
    :header-rows: 1
@@ -899,17 +913,52 @@ stamp against the ideal departure time of the byte's first source bit. The loop 
    * - Test
      - Length
      - Checks
-   * - ``test_desync_c3_jitter_leak_e3``
-     - N = 1, 168 frames
-     - E3 at -20, 0 and +20 ppm. Every bit once and in order after the first data byte, all-ones before it, the
-       issue rule for every byte, no slip, jitter over 32 frames, a decrement at frame 100 (largest step and
-       phase 64 frames later against the predicted step), and a four-frame loss of one TU-3 with the copy in
-       defect: all-ones at 128 per byte, and no byte written before the defect left after it.
-   * - ``test_desync_c3_jitter_leak_ds3``
-     - N = 1, 168 frames
-     - DS3 at +20, 0 and -20 ppm, with an increment at frame 100, checked as above.
+   * - ``test_desync_c3_e3``
+     - N = 1, 228 frames
+     - E3 at -20, 0 and +20 ppm. Jitter, a TU-3 decrement at frame 160 (largest phase step, and every phase from
+       64 frames later against the predicted one), and a TU-3 lost for frames 160 to 163 with the copy squelched
+       to frame 165: all-ones at exactly 128 per byte, then data only from VC-3s that arrived after the loss,
+       contiguous and with no bit sent twice.
+   * - ``test_desync_c3_ds3``
+     - N = 1, 228 frames
+     - DS3 at +20, 0 and -20 ppm. Jitter, and an AU-4 increment at frame 160, absorbed on the two groups that
+       take it alone. The group that also takes a TU-3 decrement in that frame is held to its largest step.
+   * - ``test_desync_c3_ds3_same_frame_absorbed``
+     - shares the run above
+     - The group with both adjustments against its predicted phase from 64 frames later. Expected to fail.
+   * - ``test_desync_c3_shared_store``
+     - N = 1, 6 frames
+     - Two DS3 groups dropping one TUG-3, beside an E3 group, each bit-exact and by the egress rule.
 
-Both tests fail at present. Every byte is delivered bit-exact, in order and by the issue rule, with no slip,
-but the loop settles to a rate that leaves the egress phase drifting by about 1 UI per frame against the
-source, so the jitter and leak figures are not met. The AU-4 adjustment credit, two groups reading one store,
-copy changes and a reset in mid-traffic are not exercised yet.
+.. list-table:: Measured on the small build
+   :header-rows: 1
+
+   * - Case
+     - Jitter, UI p-p over 32 frames
+     - Adjustment at frame 160
+   * - E3 -20 ppm
+     - 0.139 (frames 124 to 228)
+     - none
+   * - E3 0 ppm
+     - 0.125 (frames 124 to 160)
+     - none, lost TU-3, data again 0.11 frames after the squelch ends
+   * - E3 +20 ppm
+     - 0.093 (frames 124 to 160)
+     - TU-3 decrement (-5.304 UI): largest step 0.063 UI, at most 0.148 UI off
+   * - DS3 +20 ppm
+     - 0.077 (frames 124 to 160)
+     - TU-3 decrement and AU-4 increment (-0.178 UI): largest step 0.063 UI, 0.313 UI off
+   * - DS3 0 ppm
+     - 0.125 (frames 124 to 160)
+     - AU-4 increment (+7.170 UI): largest step 0.062 UI, at most 0.113 UI off
+   * - DS3 -20 ppm
+     - 0.104 (frames 124 to 160)
+     - AU-4 increment (+6.904 UI): largest step 0.063 UI, at most 0.201 UI off
+
+The loop samples the store once per rotation, and the rotation start always falls at one phase of the
+lattice of 3N cycles on which the bytes of a TUG-3 arrive. The mean of the sampled fill therefore differs from
+the mean fill by up to about 0.2 UI, depending on how the data bits of the VC-3 fall on that lattice, and an
+adjustment changes the difference. The loop removes the change only at its own bandwidth, over about 120
+frames. With the pointers of the failing case the sampled fill does not see the 0.178 UI at all. The same
+effect adds to the other adjustment figures above. A reset in mid-traffic, copy changes, slips and
+``leak_rate`` above 0 are not exercised yet.

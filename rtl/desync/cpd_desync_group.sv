@@ -407,15 +407,17 @@ module cpd_desync_group
   tug3_t wb_group_q;
   nco_t  wb_st_q;
 
+  // a pass issues at most 20 bytes, so the last visit never issues and the state is taken from the
+  // issue registers, away from the issue adder
   always_comb begin
-    wb_st_w = rot_w.st;
-    wb_st_w.rd = rd_next_w;
-    wb_st_w.t = tr_next_w - (T_W'(1) << (FRAC - 1));
-    wb_st_w.lbit = rot_w.lbit;
-    if ((rot_w.fbit != rot_w.st.fbit) && (rot_w.st.acq != '0)) wb_st_w.acq = rot_w.st.acq - 1'b1;
-    wb_st_w.fbit = rot_w.fbit;
-    wb_st_w.room = (tr_next_w[T_W-1:FRAC] - rot_w.t) > stamp_t'(GROUP_EGRESS_LEAD);
-    if (rot_w.mode == TRIB_E1) wb_st_w = '0;
+    wb_st_w = iss_rot.st;
+    wb_st_w.t = iss_tr - (T_W'(1) << (FRAC - 1));
+    wb_st_w.lbit = iss_rot.lbit;
+    if ((iss_rot.fbit != iss_rot.st.fbit) && (iss_rot.st.acq != '0))
+      wb_st_w.acq = iss_rot.st.acq - 1'b1;
+    wb_st_w.fbit = iss_rot.fbit;
+    wb_st_w.room = (iss_tr[T_W-1:FRAC] - iss_rot.t) > stamp_t'(GROUP_EGRESS_LEAD);
+    if (iss_rot.mode == TRIB_E1) wb_st_w = '0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -425,7 +427,7 @@ module cpd_desync_group
       wb_st_q    <= '0;
     end else begin
       wb_valid_q <= last_w;
-      wb_group_q <= rot_w.group;
+      wb_group_q <= iss_rot.group;
       wb_st_q    <= wb_st_w;
     end
   end
@@ -547,6 +549,8 @@ module cpd_desync_group
   cpd_a_no_read_ahead :
   assert property (@(posedge clk) disable iff (!rst_n)
     (iss_busy && issue_w && rot_w.data) |-> (avail_iss_w >= 1));
+  cpd_a_last_visit_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) last_w |-> !issue_w);
   cpd_a_one_store_read :
   assert property (@(posedge clk) disable iff (!rst_n) !(store_a_re_o && store_b_re_o));
   cpd_a_writeback_not_read :

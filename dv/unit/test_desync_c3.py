@@ -41,7 +41,6 @@ E3_ROW = ("RIII" * 4 + "RRIII" + "RIII" * 4 + "RKIII") * 2
 E3_LAST = E3_ROW[:-4] + "RABI"
 # nominal rate, time base step per cycle (over 405) and mode code
 RATES = {"E3": (34_368_000, 11456, 1), "DS3": (44_736_000, 14912, 2)}
-DATA_BITS = {"E3": 4296, "DS3": 5592}
 
 
 def plan(rate):

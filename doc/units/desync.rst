@@ -541,3 +541,424 @@ The unit has not been through the place-and-route flow. A synthesis of the large
 with gate sizing on a wire-load model, an ideal clock and the RAMs replaced by flops, left 30 ps of setup
 slack at 311.04 MHz. The worst path runs from the destuffer's stage register through the byte assembly to
 the store write data.
+
+E3 and DS3 groups
+-----------------
+
+A tributary group (21 consecutive bus slots, group g is slots 21g to 21g + 20) can carry one E3 or one DS3
+instead of 21 E1s. Its bytes arrive in a TU-3 of one TUG-3, asynchronously mapped into the C-3 as ITU-T
+G.707, 10.1.2 gives, and leave on the group's visits of the egress bus with stamps in sixteenths of the
+tributary's own UI. Each lane has a C-3 destuffer and store per TUG-3 (``cpd_desync_c3``), and one group
+engine (``cpd_desync_group``) serves the 21 visits of every group from registers loaded at the group's first
+visit and written back after its last. The engine runs the group's NCO and loop (``cpd_desync_gloop``) once
+per rotation.
+
+Group loop
+~~~~~~~~~~
+
+The group loop has the structure of the E1 loop above, evaluated once per rotation of 63 x N cycles at the
+group's first visit instead of once per E1 visit. It keeps no gap correction, no part-byte read position and
+no same-fill hand-over. Every sum is exact in the stated width, a shift right is arithmetic, and a difference
+written ``(a - b) mod 2^k`` is taken as a signed k-bit number where it is compared with a signed bound.
+
+.. list-table:: Group NCO state
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``run``
+     - 1
+     - The group has a path. Cleared by reset and by every rotation in E1 mode.
+   * - ``mode``
+     - 2
+     - Mode of the last rotation (1 = E3, 2 = DS3).
+   * - ``ais``
+     - 1
+     - The group sends all-ones.
+   * - ``lane``, ``pos``
+     - 1, ``TUG3_W``
+     - Copy and TUG-3 index that the store is read from.
+   * - ``I``
+     - 13
+     - Count of bytes read from the store, modulo 2^13. The next byte read is store byte ``I`` mod 128.
+   * - ``T``
+     - 40
+     - Departure instant of the next byte on the group time base, with 24 fractional bits, modulo 2^16 in its
+       integer part.
+   * - ``P``
+     - 32
+     - Integral period word, sixteenths per byte with 24 fractional bits. Nominal is 128.0 (``0x8000_0000``).
+   * - ``acc``
+     - 20, signed
+     - Leak accumulator in 1/256 of a sixteenth of a UI, saturating at -2^19 and 2^19 - 1.
+   * - ``seen``
+     - 8
+     - Last-seen TU-3 adjustment count ``adj`` of the copy read.
+   * - ``seen_au``
+     - 8
+     - Last-seen AU-4 adjustment count of the VC-4 slot that carries the copy read.
+   * - ``acq``
+     - 8
+     - Frames of acquisition left.
+   * - ``fbit``, ``lbit``
+     - 1, 1
+     - Last-seen frame bit and leak bit.
+   * - ``room``
+     - 1
+     - The first byte that the last pass left for later was more than 4,096 sixteenths ahead of its ``t``.
+
+.. list-table:: Group loop constants
+   :header-rows: 1
+
+   * - Name
+     - E3
+     - DS3
+     - Meaning
+   * - ``P_NOM``, ``P_MIN``, ``P_MAX``
+     - 128, 120, 136 (x 2^24)
+     - 128, 120, 136 (x 2^24)
+     - Nominal period and period limits, sixteenths per byte
+   * - ``ROT``
+     - 1782.04
+     - 2319.64
+     - Advance of the group time base in one rotation (63 x 11,456 / 405 and 63 x 14,912 / 405)
+   * - ``START_LEAD``
+     - 2378
+     - 1840
+     - ``4096 - ROT + 64`` rounded, the mean of ``T - t`` at a first visit
+   * - ``CENTRE_BYTES``
+     - 56
+     - 56
+     - Store bytes waiting at a first visit at the centre fill
+   * - ``FILL_CENTRE``
+     - 9546
+     - 9008
+     - ``128 x CENTRE_BYTES + START_LEAD``, sixteenths
+   * - ``AVAIL_MIN``, ``AVAIL_MAX``
+     - 21, 96
+     - 21, 96
+     - Store bytes allowed at a first visit before a slip
+   * - ``KP_BASE``, ``KI_BASE``
+     - 10, 19
+     - 10, 19
+     - Offsets added to the configured shifts
+   * - ``C_TU[0..3]``
+     - 21724, 23544, 22976, 23506
+     - 28278, 30098, 29415, 28353
+     - TU-3 adjustment, by credit class 0 to 3
+   * - ``C_AU[0..3]``
+     - 21724, 22816, 22475, 22793
+     - 28278, 29370, 28960, 28323
+     - AU-4 adjustment of the carrying VC-4, by credit class 0 to 3
+   * - ``LEAK_Q``
+     - 256
+     - 256
+     - Leak quantum, 1/16 UI
+   * - ``GROUP_EGRESS_LEAD``
+     - 4096
+     - 4096
+     - Issue window, sixteenths
+
+The group is not slowed by the loop in the way an E1 is, because one evaluation serves all the bytes of a
+rotation (about 13.9 for an E3 and 18.1 for a DS3). ``KP_BASE`` and ``KI_BASE`` are therefore 4 above the E1
+values, which puts the group loop's natural frequency and damping within a factor 1.4 of the E1 loop's at the
+same configured shifts.
+
+Leak credits
+~~~~~~~~~~~~
+
+A credit is the mean delay that an adjustment gives the tributary's data bits, in units of 1/4096 UI and
+rounded to nearest. It is worked out in VC-4 byte times (1/19.44 MHz), and one byte time is 34,368/19,440 E3
+UI or 44,736/19,440 DS3 UI. TUG-3 columns are numbered from 0 (H1, H2, H3 and fixed stuff) to 85 as in
+the interface specification, and consecutive columns of one TUG-3 are three VC-4 byte times apart.
+
+A TU-3 adjustment moves every VC-3 byte to the next TUG-3 column, three byte times later, except the byte in
+column 85 of each row. That byte passes column 0 of the next row and the 12 VC-4 columns of section overhead,
+VC-4 path overhead and fixed stuff ahead of it, and so moves by 18 byte times. An AU-4 adjustment of the VC-4
+that carries the copy moves the whole TUG-3 by three byte times, except column 85, which passes the nine
+section overhead columns and moves by 12. The VC-3 column in TUG-3 column 85 is the crossing column
+``cx = (84 - (p mod 85)) mod 85``. For a TU-3 adjustment p is the lower of the pointers before and after it,
+and for an AU-4 adjustment it is the pointer in force. With D the nominal data bits per frame (4,296 for an
+E3, 5,592 for a DS3) and X those of the crossing column, the mean delay is ``3 + 15 X / D`` byte times for a
+TU-3 adjustment and ``3 + 9 X / D`` for an AU-4 adjustment. VC-3 column c holds C-3 column j = c - 1, and a
+justification bit counts at its nominal mean (one half for an E3, one third for a DS3).
+
+.. list-table:: Credit class of the crossing column
+   :header-rows: 1
+
+   * - Class
+     - E3 (C-3 column j)
+     - DS3 (C-3 column j)
+   * - 0 (X = 0)
+     - POH, and j = 0, 4, 8, 12, 16, 17, 21, 25, 29, 33, 37, 38, 42, 46, 50, 54, 58, 59, 63, 67, 71, 75, 79, 80
+     - POH, and j = 0, 1, 28, 29, 56
+   * - 1 (X = 72)
+     - every other column
+     - every other column
+   * - 2
+     - j = 81, X = 49.5 (six data bytes and three S1)
+     - j = 2, X = 45 (nine bytes of five data bits)
+   * - 3
+     - j = 82, X = 70.5 (six data bytes, three of 7 data bits and S2)
+     - j = 57, X = 3 (nine S bits)
+
+The destuffer publishes two classes for each TUG-3. ``cls`` is the class of the last TU-3 adjustment, taken
+from the crossing column at the lower pointer, and ``acls`` is the class at the pointer in force, taken from
+the ``ptr`` field of every beat.
+
+Rotation inputs
+~~~~~~~~~~~~~~~
+
+Everything below is sampled in the cycle in which the group's first visit (slot 21g) is presented, except the
+published entry, which is the one left by every beat presented at least two cycles before that cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Symbol
+     - Source
+   * - m
+     - The group's mode. E1 ends the rotation with ``run = 0`` and no byte.
+   * - t
+     - The group time base of rate m in the cycle in which the first visit reaches the port (``gtb_e3_i`` or
+       ``gtb_ds3_i``, which run 13 cycles ahead). This is t0 of the egress rule of the interface specification.
+   * - y, ``pos_y``, squelch
+     - Selected copy, its TUG-3 index and the defect of the selected copy, from the group selection
+   * - ``W_y``, ``adj_y``, ``cls_y``, ``acls_y``, ``since_y``
+     - Published entry of TUG-3 ``pos_y`` in lane y (written-bit count modulo 2^16, TU-3 adjustment count, the
+       two credit classes, bytes written since the last restart saturating at 127). ``since_y`` is taken as 0
+       when ``tm_i.frame`` is 2 or more ahead (modulo 2^16) of the entry's frame.
+   * - ``au_y``
+     - AU-4 adjustment count of lane y for VC-4 slot ``floor(pos_y / 3)``
+   * - frame bit, leak bit
+     - ``tm_i.frame[0]``, and bit ``leak_rate`` of the half-frame count of the E1 loop
+
+Steps of one rotation
+~~~~~~~~~~~~~~~~~~~~~
+
+A re-centre sets ``I = (W_y >> 3) - 56``, ``acc = 0``, ``seen = adj_y``, ``seen_au = au_y``,
+``acq = acq_frames``, ``ais = 0``, ``lane = y`` and ``pos = pos_y``. It is allowed only when ``since_y`` >= 56
+and ``((W_y >> 3) - I) mod 2^13`` >= 56. Where a step asks for a re-centre that is not allowed, it sets
+``ais = 1``, ``lane = y`` and ``pos = pos_y`` and keeps ``I``.
+
+1. Path start. If ``run`` = 0, ``mode`` differs from m, or ``pos`` differs from the TUG-3 that the selection
+   now gives for copy ``lane``, then ``T = (t + START_LEAD) << 24``, ``P = P_NOM``, ``acc = 0``,
+   ``seen = seen_au = acq = 0``, ``fbit = lbit = room = 0``, ``run = 1``, ``mode = m``, ``ais = 1``,
+   ``lane = y``, ``pos = pos_y`` and ``I = (W_y >> 3) - 56``.
+2. Squelch. If squelch = 1, then ``ais = 1``, ``lane = y``, ``pos = pos_y`` and ``I = W_y >> 3``.
+3. AIS exit. Otherwise, if ``ais`` = 1, a re-centre is asked for.
+4. Copy change. Otherwise, if y differs from ``lane``, a re-centre is asked for, and if it is refused,
+   ``I = (W_y >> 3) - 56`` as well.
+
+If ``ais`` = 1 after these steps the rotation is an AIS rotation: ``seen = adj_y``, ``seen_au = au_y``,
+``acc = 0``, ``Pe = P_NOM``, and it continues at step 11 with the byte 0xFF. Otherwise it is a data rotation:
+
+5. Credit. ``d = (adj_y - seen) mod 256`` and ``a = (au_y - seen_au) mod 256``. The change is
+   ``-C_TU[cls_y]`` for d = 1, ``+C_TU[cls_y]`` for d = 255, 0 otherwise, plus ``-C_AU[acls_y]`` for a = 1,
+   ``+C_AU[acls_y]`` for a = 255, 0 otherwise. ``acc = sat(acc + change)``, then ``seen = adj_y`` and
+   ``seen_au = au_y``.
+6. Slip. ``avail = ((W_y >> 3) - I) mod 2^13``. If ``avail`` < 21 or ``avail`` > 96, the slip output pulses
+   and a re-centre is asked for. If it is refused, the rotation becomes an AIS rotation as above.
+7. Fill. ``fill = ((16 W_y - 128 I) mod 2^20) + ((T[39:24] - t) mod 2^16)``, both terms signed.
+8. Error. ``e = ((fill - FILL_CENTRE) << 8) - acc`` and ``E = e << 16``.
+9. Loop filter. If ``acq`` is not 0, ``kp = acq_kp_shift + 10`` and ``ki = acq_ki_shift + 19``, otherwise
+   ``kp = kp_shift + 10`` and ``ki = ki_shift + 19``. ``P = clamp(P - (E >> ki), P_MIN, P_MAX)``, then
+   ``Pe = clamp(P - (E >> kp), P_MIN, P_MAX)`` with the new ``P``.
+10. Leak. If the leak bit differs from ``lbit``: when ``acc`` >= 256 and ``room`` = 1, ``acc = acc - 256``
+    and ``T = T - 2^24``; when ``acc`` >= 256 and ``room`` = 0, the step is deferred; when ``acc`` <= -256,
+    ``acc = acc + 256`` and ``T = T + 2^24``. Steps 7 to 9 use the values from before this step.
+11. Issue. At each of the group's 21 visits in turn, ``stamp = ((T + 2^23) >> 24) mod 2^16``. If
+    ``(stamp - t) mod 2^16`` < 4096, taken unsigned, the visit issues one byte with this stamp and
+    ``T = T + Pe``. On a data rotation the byte is store byte ``I`` mod 128 of TUG-3 ``pos`` in lane
+    ``lane``, and ``I = I + 1``. An AIS rotation issues 0xFF and leaves ``I``.
+12. Frame and leak bits. ``lbit`` takes the leak bit, except after a deferred step, when it keeps its value so
+    that the next rotation tries the step again. If the frame bit differs from ``fbit`` and ``acq`` is not 0,
+    ``acq = acq - 1``. ``fbit`` takes the frame bit. ``room`` is 1 if ``(((T + 2^23) >> 24) - t) mod 2^16``,
+    taken unsigned with the ``T`` left by step 11, is more than 4096, and 0 otherwise.
+
+The issue test of step 11 is the egress rule itself: each pass issues every byte whose stamp is less than 4,096
+ahead of t. A pass stops at the first byte that is not due, so the next pass starts with a byte at least 4,096
+ahead of the last t, and therefore at least 4,096 - R ahead of its own. A leak step back could bring that byte
+to 4,095, which is why it waits for ``room``. Because ``Pe`` is at least 120, a pass issues at most 20 bytes,
+and ``AVAIL_MIN`` covers them.
+
+A TU-3 increment lowers the fill by ``C_TU`` on average and the credit lowers ``acc`` by the same amount, so
+the loop sees no step, and the leak moves the output phase back by 1/16 UI every 2^leak_rate half frames. At
+``leak_rate`` = 0 the largest single credit (30098) is absorbed in 118 half frames.
+
+Group ports
+~~~~~~~~~~~
+
+The engine follows its own visit count ``slot_i``, which advances by one every cycle. Slot 21g is the first visit
+of group g. Its byte, if any, reaches the port exactly 13 cycles after the visit, as on the E1 egress, so the two
+engines can share the bus slot by slot. Neither the engine nor the C-3 destuffers are instantiated in
+``cpd_desync`` yet.
+
+.. list-table:: ``cpd_desync_group``
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``cfg_i``, ``tm_i``
+     - in
+     - Loop settings of the E1 loop, transmit timing (frame position and count)
+   * - ``gtb_e3_i``, ``gtb_ds3_i``
+     - in
+     - Group time bases 13 cycles ahead, that is the values of ``trib_time_e3`` and ``trib_time_ds3`` in the
+       cycle in which the visit now presented reaches the port
+   * - ``visit_i``, ``slot_i``
+     - in
+     - Visit count of the egress rotation
+   * - ``mode_i``
+     - in
+     - Committed mode of every group (``cpd_trib_mode_e``)
+   * - ``sel_i``
+     - in
+     - Selection of the group whose first visit is presented: TUG-3 of copy A and of copy B, selected copy,
+       defect of the selected copy
+   * - ``au_adj_a_i``, ``au_adj_b_i``
+     - in
+     - AU-4 adjustment count per VC-4 slot of each drop copy, modulo 256, plus one per increment
+   * - ``pub_*``, ``store_*``
+     - in, out
+     - Published entry and store read of each lane's ``cpd_desync_c3``
+   * - ``slot_o``, ``active_o``, ``valid_o``, ``data_o``, ``stamp_o``
+     - out
+     - Egress visit: slot, group in E3 or DS3 mode, byte issued, byte and stamp
+   * - ``slip_o``
+     - out
+     - One-cycle pulse with the first visit of a rotation that found a slip
+   * - ``ready_o``
+     - out
+     - The NCO state RAM has been cleared after reset
+
+The NCO state is held in a ``cpd_ram_1r1w`` of one word per group. It is read at the first visit and written
+back once, 29 cycles later, after the decision of the last visit. Steps 1 to 6 take two cycles, the loop
+(``cpd_desync_gloop``) five, and the 21 issue decisions follow one per cycle, so a rotation never meets the
+write-back of the same group.
+
+C-3 destuffer
+~~~~~~~~~~~~~
+
+``cpd_desync_c3`` takes one ``cpd_vc3_beat_t`` per cycle and keeps the state of every TUG-3 of its lane in
+registers, because the bytes of one TUG-3 are three cycles apart at N = 1. A beat is registered, then destuffed
+and assembled in the next cycle, so the state of a beat is written before the following beat of the same TUG-3
+is read. The mapping of every TUG-3 (``mode_i``, E1 for a TUG-3 without a TU-3) is an input, because the C2
+label is the same for both mappings. Beats of a TUG-3 in E1 mode are dropped. Every beat carries the pointer
+in force in ``ptr``.
+
+The byte layouts are those of ITU-T G.707, 10.1.2.1 and 10.1.2.2, by C-3 column j (VC-3 column j + 1):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mapping
+     - Byte
+     - Content
+   * - DS3, every row
+     - j = 0, 1, 28, 56
+     - R
+   * - DS3
+     - j = 2, 29, 57
+     - RRCIIIII, CCRRRRRR, CCRROORS
+   * - E3, every row
+     - j = 0, 4, 8, 12, 16, 17, 21, 25, 29, 33, 37, 42, 46, 50, 54, 58, 59, 63, 67, 71, 75, 79
+     - R
+   * - E3, rows 1 and 2 of a subframe
+     - j = 38, 80
+     - RRRRRRC1C2
+   * - E3, row 3 of a subframe
+     - j = 38, 80, 81, 82
+     - RRRRRRC1C2, R, RRRRRRRS1, S2IIIIIII
+
+Every other byte is data. The DS3 vote restarts at byte j = 2 of every row and the E3 votes at byte j = 38 of
+rows 0, 3 and 6. An S bit carries data when at most two of its five C bits are 1, and only then does it join the
+pending bits of the byte in progress.
+
+A beat restarts its TUG-3 when the TUG-3 has not been seen since reset, its mapping changed, its row and column
+do not follow those of the previous beat, it carries ``ndf``, or ``frame_i`` has advanced by 2 or more since the
+previous beat. A restart clears the votes and the count ``since``, and data is taken again from the next beat
+at row 0, column 0. Bits of an unfinished byte are kept, and the byte they complete is not counted in
+``since``. ``adj`` counts ``inc`` up and ``dec`` down.
+
+Each lane has a store of 128 bytes per TUG-3 in a ``cpd_ram_1r1w`` of 16 x 3N words of 64 bits, written from
+flops one cycle after the byte completes. Byte b of a TUG-3 is placed in word ``(b >> 3) mod 16`` at bits
+``8 (b mod 8) + 7`` down to ``8 (b mod 8)``, and the first byte of a word clears the other seven. The
+published entry of the group's TUG-3 is read through one registered port per lane, so two groups can read
+one store.
+
+Testbench
+~~~~~~~~~
+
+``dv/unit/test_desync_c3.py`` drives two ``cpd_desync_c3`` lanes and the group engine through the harness
+``dv/unit/cpd_desync_c3_tb.sv``, which plays a stimulus file cycle by cycle and records every issued byte and
+slip. The stimulus comes from E3 and DS3 sources and an asynchronous C-3 mapper written in the test from ITU-T
+G.707, one wrong C bit in a third of the opportunities, and the TU-3 placed in its TUG-3 at a chosen pointer
+with scripted TU-3 and AU-4 adjustments. The mapper decides each opportunity from its own buffer at the cycle
+in which it sends the byte, on its own VC-3 frame timing, so an adjustment made after it reaches the lane as
+it would in a network. Phase is the stamp against the ideal departure time of the byte's first source bit. The
+predicted effect of an adjustment is the mean change of the byte cycles, weighted by their data bits, over a
+VC-3 after it. The loop settings are those of the E1 testbench (``acq_frames`` = 120, ``acq_kp_shift`` = 2,
+``acq_ki_shift`` = 3, ``kp_shift`` = 6, ``ki_shift`` = 12, ``leak_rate`` = 0), because the E1s and the groups
+share them. Every test checks for every group that each bit leaves once and in order after all-ones, that no
+slip occurs, and the egress rule for every pass (``4,096 - R <= stamp - t0 < 4,096``, one byte per visit from
+the first visit, no due byte held back). Acquisition ends near frame 123, so jitter is measured over every
+32-frame window from frame 124.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Length
+     - Checks
+   * - ``test_desync_c3_e3``
+     - N = 1, 228 frames
+     - E3 at -20, 0 and +20 ppm. Jitter, a TU-3 decrement at frame 160 (largest phase step, and every phase from
+       64 frames later against the predicted one), and a TU-3 lost for frames 160 to 163 with the copy squelched
+       to frame 165: all-ones at exactly 128 per byte, then data only from VC-3s that arrived after the loss,
+       contiguous and with no bit sent twice.
+   * - ``test_desync_c3_ds3``
+     - N = 1, 228 frames
+     - DS3 at +20, 0 and -20 ppm. Jitter, and an AU-4 increment at frame 160, absorbed on the two groups that
+       take it alone. The group that also takes a TU-3 decrement in that frame is held to its largest step.
+   * - ``test_desync_c3_ds3_same_frame_absorbed``
+     - shares the run above
+     - The group with both adjustments against its predicted phase from 64 frames later. Expected to fail.
+   * - ``test_desync_c3_shared_store``
+     - N = 1, 6 frames
+     - Two DS3 groups dropping one TUG-3, beside an E3 group, each bit-exact and by the egress rule.
+
+.. list-table:: Measured on the small build
+   :header-rows: 1
+
+   * - Case
+     - Jitter, UI p-p over 32 frames
+     - Adjustment at frame 160
+   * - E3 -20 ppm
+     - 0.139 (frames 124 to 228)
+     - none
+   * - E3 0 ppm
+     - 0.125 (frames 124 to 160)
+     - none, lost TU-3, data again 0.11 frames after the squelch ends
+   * - E3 +20 ppm
+     - 0.093 (frames 124 to 160)
+     - TU-3 decrement (-5.304 UI): largest step 0.063 UI, at most 0.148 UI off
+   * - DS3 +20 ppm
+     - 0.077 (frames 124 to 160)
+     - TU-3 decrement and AU-4 increment (-0.178 UI): largest step 0.063 UI, 0.313 UI off
+   * - DS3 0 ppm
+     - 0.125 (frames 124 to 160)
+     - AU-4 increment (+7.170 UI): largest step 0.062 UI, at most 0.113 UI off
+   * - DS3 -20 ppm
+     - 0.104 (frames 124 to 160)
+     - AU-4 increment (+6.904 UI): largest step 0.063 UI, at most 0.201 UI off
+
+The loop samples the store once per rotation, and the rotation start always falls at one phase of the
+lattice of 3N cycles on which the bytes of a TUG-3 arrive. The mean of the sampled fill therefore differs from
+the mean fill by up to about 0.2 UI, depending on how the data bits of the VC-3 fall on that lattice, and an
+adjustment changes the difference. The loop removes the change only at its own bandwidth, over about 120
+frames. With the pointers of the failing case the sampled fill does not see the 0.178 UI at all. The same
+effect adds to the other adjustment figures above. A reset in mid-traffic, copy changes, slips and
+``leak_rate`` above 0 are not exercised yet.

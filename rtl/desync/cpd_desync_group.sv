@@ -1,6 +1,5 @@
 module cpd_desync_group
   import cpd_pkg::*;
-  import cpd_desync_c3_pkg::*;
 (
     input  logic                                            clk,
     input  logic                                            rst_n,

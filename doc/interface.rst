@@ -579,10 +579,7 @@ base (``trib_time_e3`` or ``trib_time_ds3``) in the cycle in which the first vis
 on. With R the advance of the time base since the previous pass of the group (1,782 or 1,783 for an E3,
 2,319 or 2,320 for a DS3), each issued byte, including the first one of a path, satisfies ::
 
-   4,095 - R <= (trib_out_stamp - t0) mod 2^16 < 4,096
-
-The lower bound is one below 4,096 - R because a leak step can move the NCO back by one sixteenth after a
-pass has made its issue test, so the first byte of the next pass can fall that much short.
+   4,096 - R <= (trib_out_stamp - t0) mod 2^16 < 4,096
 
 Consecutive bytes have stamps about 128 apart. A pass therefore issues about 14 (E3) or 18 (DS3) bytes and at
 most 21. The stamps follow the group's NCO, whose loop has the structure of the E1 loop. Its constants, the

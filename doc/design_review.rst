@@ -404,7 +404,10 @@ are not yet instantiated in ``cpd_top``.
        0.25 UI over every 32 frames, so the interface counts the block's own AU-4 adjustments as pointer
        activity, and they are held to the leak target instead
      - Model test ``test_vc3.py`` (an AU-4 adjustment alone at the fastest leak, steps of at most 1/8 UI,
-       absorbed within 64 frames). PENDING_V1
+       absorbed within 64 frames) and unit test ``test_desync_c3.py`` (``ds3``: an AU-4 increment alone
+       at the fastest leak, steps of at most 1/8 UI and within 0.25 UI of the predicted phase 64 frames
+       later). A TU-3 and an AU-4 adjustment in one frame end 0.313 UI from the prediction, an expected
+       failure listed in the known issues
    * - V2
      - At N = 1 the VC-4 columns go to TUG-3s 1, 2, 3, 1, so one TU-3's interpreter, B3, destuffer and
        builder state is touched every third cycle. A registered RAM read with two stages after it returns
@@ -425,7 +428,8 @@ are not yet instantiated in ``cpd_top``.
        block's own visit count
      - Unit test ``test_mapper_c3.py`` (``modes``: changes in all three directions committed at every one of
        the 21 phases of the pass, and sequence breaks at a group's first and last visit, with every group
-       checked bit-exact). PENDING_V3
+       checked bit-exact). The desynchronizer's group engine latches the mode at each first visit in the
+       same way, and no test yet changes the mode at every phase on the egress side
    * - V4
      - E1 100 drops from copy A slot 2, TUG-3 1, and the host then makes that TUG-3 a DS3's working drop. With
        only add addresses indexed the write is accepted, lane A treats the TUG-3 as a TU-3, E1 100 loses its
@@ -441,4 +445,5 @@ are not yet instantiated in ``cpd_top``.
      - Medium
      - The C-3 destuffer and store belong to the lane and TUG-3, and each group's egress reads the store of
        the TUG-3 it names
-     - PENDING_V5
+     - Unit test ``test_desync_c3.py`` (``shared_store``: two DS3 groups read one TUG-3 store beside an E3
+       group, all bit-exact)

@@ -701,3 +701,138 @@ def test_lo_rx_hit():
                           f"+watch={(HIT_SWITCH - 2) * FRAME}", f"+capture={capture}"],
                 test_dir=HERE, extra_env={"LO_RX_LOG": str(log_path)}, public=["cpd_lo_rx.init"])
     hit_checks(line_e, capture, json.loads(log_path.read_text()))
+
+
+# V5 and K4 filters taken frame-exact: per position one field and the value it changes to, in runs of
+# multiframes that alternate between the new value and the old one
+PERSIST_FRAMES = 136
+PERSIST_START = 8
+PERSIST_RUNS = [4, 3, 5, 4, 2, 6]
+PERSIST_CASES = {3: ("label", 0b000), 4: ("label", 0b011), 5: ("rdi", 1), 6: ("rfi", 1), 7: ("erdi", 0b101)}
+PERSIST_GUARD = 32
+
+
+def build_persist_line(seed):
+    rng = random.Random(seed)
+    source = lv.Source(rng, 0, 100, 0, [(p * 37 + 3) % 140 for p in range(63)])
+    for tu in source.tu:
+        tu.events[0] = ("ndf", tu.ptr)
+    for p, (name, value) in PERSIST_CASES.items():
+        old = getattr(source.tu[p].gen, name)
+        m = PERSIST_START
+        for i, run in enumerate(PERSIST_RUNS):
+            source.tu[p].events[m] = set_attr(name, value if i % 2 == 0 else old)
+            m += run
+    line = lv.LineBuilder(1)
+    for f in range(PERSIST_FRAMES):
+        line.frame(f, [lv.SlotPlan(source)])
+    return line
+
+
+def persist(values, count, initial):
+    """Accepted value after each arrival: taken once it has arrived in `count` multiframes in a row, the first included."""
+    accepted, last, run = initial, None, 0
+    out = []
+    for v in values:
+        run = run + 1 if v == last else 1
+        last = v
+        if run >= count:
+            accepted = v
+        out.append(accepted)
+    return out
+
+
+@cocotb.test()
+async def lo_rx_persist_run(dut):
+    log = {"reads": []}
+    dut.play.value = 0
+    dut.sweep.value = 0
+    dut.cfg.value = pack_cfg(tim_en=0)
+    dut.commit.value = 0
+    dut.reg_req.value = 0
+    dut.sts_addr.value = 0
+    dut.pub_addr.value = 0
+    dut.hold_off.value = 0
+    dut.rst_in_n.value = 0
+    await Timer(1, unit="ns")
+    dut.hold_off.value = 1
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    await ClockCycles(dut.clk, 5)
+    dut.rst_in_n.value = 1
+    await host_access(dut, TBL_LO_STS_A, 0)
+    dut.play.value = 1
+
+    # four reads per frame, so every multiframe has reads clear of each position's V5 and K4
+    for step in range(4 * PERSIST_START * 4, 4 * (PERSIST_FRAMES - 1)):
+        await wait_played(dut, step * FRAME // 4 + 100)
+        for p in PERSIST_CASES:
+            _, value, _, played = await host_access(dut, TBL_LO_STS_A, p * 2)
+            log["reads"].append([p, value, played])
+    Path(os.environ["LO_RX_LOG"]).write_text(json.dumps(log))
+
+
+def persist_checks(line, log):
+    field = {"label": lambda v5: (v5 >> 1) & 7, "rdi": lambda v5: v5 & 1, "rfi": lambda v5: (v5 >> 4) & 1,
+             "erdi": lambda k4: (k4 >> 1) & 7}
+    initial = {"label": 0b010, "rdi": 0, "rfi": 0, "erdi": 0}
+    for p, (name, value) in PERSIST_CASES.items():
+        mfi = lv.MFI_K4 if name == "erdi" else 0
+        arrivals = [(index, field[name](data)) for index, _, data, truth, *_ in line.events[p] if truth == mfi]
+        values = [v for _, v in arrivals]
+        accepted = persist(values, 5, initial[name])
+
+        # the stimulus must hold the runs it was built with, so that both the fourth and the fifth are met
+        runs = []
+        for v in values:
+            if runs and runs[-1][0] == v:
+                runs[-1][1] += 1
+            else:
+                runs.append([v, 1])
+        new_runs = [count for v, count in runs if v == value]
+        assert new_runs == PERSIST_RUNS[0::2], f"position {p}: runs of {name} sent {runs}"
+
+        judged = set()
+        for q, word, played in log["reads"]:
+            if q != p:
+                continue
+            near = [i for i, (index, _) in enumerate(arrivals) if played - PERSIST_GUARD < index < played + PERSIST_GUARD]
+            if near:
+                continue
+            done = [i for i, (index, _) in enumerate(arrivals) if index <= played - PERSIST_GUARD]
+            if not done:
+                continue
+            i = done[-1]
+            want = accepted[i]
+            where = f"position {p} {name} after arrival {i} (sent {values[max(0, i - 6):i + 1]}) read at {played}"
+            if name == "label":
+                assert (word >> 8) & 7 == want, f"{where}: accepted label {(word >> 8) & 7:03b}, expected {want:03b}"
+                assert (word >> 5) & 1 == int(want == 0), f"{where}: UNEQ in 0x{word:08x}"
+                plm = want not in (0b000, 0b001, LABEL_EXP)
+                assert (word >> 3) & 1 == int(plm), f"{where}: PLM in 0x{word:08x}"
+            elif name == "rdi":
+                assert word & 1 == want, f"{where}: RDI in 0x{word:08x}"
+            elif name == "rfi":
+                assert (word >> 14) & 1 == want, f"{where}: RFI in 0x{word:08x}"
+            else:
+                assert (word >> 11) & 7 == want, f"{where}: K4 code {(word >> 11) & 7:03b}, expected {want:03b}"
+            judged.add(i)
+
+        # every arrival from the first new value on is followed by a read before the next one
+        first = values.index(value)
+        missing = [i for i in range(first, len(arrivals) - 1) if i not in judged]
+        assert not missing, f"position {p}: no read after arrivals {missing}"
+
+
+def test_lo_rx_persist():
+    import cpd_sim
+    line = build_persist_line(17)
+    work = cpd_sim.BUILD / "lo_rx_persist"
+    work.mkdir(parents=True, exist_ok=True)
+    beats = work / "beats.hex"
+    log_path = work / "log.json"
+    line.write(beats)
+    sources = cpd_sim.rtl_files("lorx") + [HERE / "cpd_lo_rx_tb.sv"]
+    cpd_sim.run("cpd_lo_rx_tb", sources, "test_lo_rx", "lo_rx_persist", n=1, seed=17, testcase="lo_rx_persist_run",
+                plusargs=[f"+beats={beats}"], test_dir=HERE, extra_env={"LO_RX_LOG": str(log_path)},
+                public=["cpd_lo_rx.init"])
+    persist_checks(line, json.loads(log_path.read_text()))

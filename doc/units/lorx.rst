@@ -434,6 +434,11 @@ delivered exactly once and in order.
        second, invalid pointers that end before the switch (so its tracker holds no pointer) on a third and
        invalid pointers up to TU-LOP on a fourth. West carries TU-AIS on a fifth, and both lines carry UNEQ
        on a sixth.
+   * - ``test_lo_rx_persist``
+     - 136 frames at ``N = 1``. Five positions change the signal label to 000 and to 011, V5 RDI, RFI and
+       the K4 code in runs of 4, 3, 5, 4, 2 and 6 multiframes. The host status word is read four times per
+       frame and must show every accepted value from the fifth equal V5 (or K4) of a run on, and never
+       from the fourth, with UNEQ and PLM following the label.
 
 The first two runs drive ``from_i`` with ``line`` at 0, so every source change takes the acquisition path. In
 ``test_lo_rx_hit`` the lane takes west and then east as line sources, and each tracker sees its line eight
@@ -446,7 +451,7 @@ change pulses come (one for each TU-AIS or TU-LOP that appears or ends), and tha
 the hit show bit 15 only during it and bit 7 only for declared TU-AIS. The hand-over of pointers into VC-12
 beats across a switch is checked by the top-level MSP cases, not by this bench.
 
-All three runs pass. The longest wait from a source change to the first VC-12 beat of a position was 1.70
+All four runs pass. The longest wait from a source change to the first VC-12 beat of a position was 1.70
 frames after AU-AIS at ``N = 1`` and 4.92 frames from NORM at ``N = 16``, against the limit of six frames that
 the test applies.
 

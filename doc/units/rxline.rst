@@ -294,7 +294,7 @@ The testbench ``dv/unit/cpd_rxline_tb.sv`` chains the framer, the clock activity
 SOH unit. The line is built in Python (``dv/unit/rxline_model.py``) from G.707 with its own scrambler, B1,
 B2, CRC-7 and trace rules, shifted by a bit offset and cut into bytes. Each byte on ``beat_o`` is checked
 against the model for position, scrambled value and descrambled value. Tests run with assertions on and from
-random initial state (``pytest dv/unit/test_rx_framer.py dv/unit/test_rx_soh.py``).
+random initial state (``pytest dv/unit/test_rx_framer.py dv/unit/test_rx_soh.py dv/unit/test_rx_soh_persist.py``).
 
 .. list-table::
    :header-rows: 1
@@ -359,6 +359,16 @@ random initial state (``pytest dv/unit/test_rx_framer.py dv/unit/test_rx_soh.py`
    * - ``j0_trace``
      - 1
      - Acceptance, ``j0_change``, TIM, frames with a bad CRC ignored, the accepted trace in the report
+   * - ``k2_code_at_k2_byte``
+     - 1
+     - K2 codes 111 and 110 sent for two frames and for three, and 000 for two and three frames after each.
+       MS-AIS and MS-RDI must hold their level from 4 cycles after each K2 byte to the next, as accepted
+       after that frame (``test_rx_soh_persist.py``)
+   * - ``j0_two_repeats``
+     - 1
+     - A J0 trace sent in two whole trace frames between two others is never accepted, and the next one,
+       sent in three, is accepted in the report of the frame that carries its last byte
+       (``test_rx_soh_persist.py``)
    * - ``dcc_with_backpressure``
      - 1
      - DCC bytes complete and in order under random ``ready``, pointer events in the report of their frame

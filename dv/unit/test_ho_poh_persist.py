@@ -22,7 +22,7 @@ SLOT = N - 1
 
 
 def persist(values, count, initial):
-    """Accepted value after each frame: a value is taken once it has arrived in `count` frames in a row, the first included."""
+    """Accepted value after each frame, taken once it has arrived in `count` frames in a row, the first included."""
     accepted, last, run = initial, None, 0
     out = []
     for v in values:
@@ -36,8 +36,6 @@ def persist(values, count, initial):
 
 async def start(dut):
     bench = Bench(dut)
-
-    # reset goes low before the first edge, so that no assertion sees the random initial state clocked
     dut.rst_n.value = 0
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
     for name in ("commit", "req_valid", "req_write", "req_tbl", "req_index", "req_wdata", "inj_we",
@@ -77,7 +75,7 @@ async def send(bench, row, masks, record):
     return seen
 
 
-async def sts_record(bench, f):
+async def sts_record(bench):
     return bench.sts(0)[SLOT], bench.sts(1)[SLOT]
 
 
@@ -101,7 +99,7 @@ async def c2_label(dut):
         sent = [C2_TUG if v is None else v for v in values]
         want = persist(sent, 5, C2_TUG)
         for i, ((west, east, squelch, c2), acc) in enumerate(zip(seen, want)):
-            where = f"C2 {label:#04x} step {i} (sent {sent[:i + 1]})"
+            where = f"C2 {label:#04x} step {i} (sent {[f'{v:#04x}' for v in sent[:i + 1]]})"
             assert c2 == acc, f"{where}: accepted C2 {c2:#04x}, expected {acc:#04x}"
             assert west["uneq"] == (acc == 0x00), f"{where}: UNEQ {west['uneq']}"
             assert west["plm"] == (acc not in (0x00, 0x01, C2_TUG)), f"{where}: PLM {west['plm']}"
@@ -115,7 +113,7 @@ async def g1_rdi(dut):
     """G1 RDI set on the fifth frame with bit 5 set and cleared on the fifth frame without it."""
     bench = await start(dut)
     values = [G1_RDI] * 4 + [None] * 3 + [G1_RDI] * 5 + [None] * 4 + [G1_RDI] * 2 + [None] * 5
-    seen = await send(bench, G1_ROW, masks_for(values, 0x00), lambda f: sts_record(bench, f))
+    seen = await send(bench, G1_ROW, masks_for(values, 0x00), lambda f: sts_record(bench))
     want = persist([int(v is not None) for v in values], 5, 0)
     for i, ((west, east), rdi) in enumerate(zip(seen, want)):
         assert west["rdi"] == rdi, f"RDI step {i}: {west['rdi']}, expected {rdi} (bit 5 sent {values[:i + 1]})"
@@ -142,7 +140,7 @@ async def h4_lom(dut):
     first = bench.next_frame + 1
     phase = [((first + i) % 4 + 1) % 4 for i in range(len(offsets))]
     masks = [p ^ (p + o) % 4 for p, o in zip(phase, offsets)]
-    seen = await send(bench, H4_ROW, masks, lambda f: sts_record(bench, f))
+    seen = await send(bench, H4_ROW, masks, lambda f: sts_record(bench))
     for i, ((west, east), lom) in enumerate(zip(seen, want)):
         assert west["lom"] == lom, f"LOM step {i}: {west['lom']}, expected {lom} (errors {errors[:i + 1]})"
         assert not east["lom"], f"LOM step {i}: east"
@@ -182,7 +180,7 @@ async def j1_tim(dut):
     for p in periods:
         masks += [0] * 5 + [0x01 if p else 0] + [0] * 10
     assert bench.next_frame % 16 == 15
-    seen = await send(bench, J1_ROW, masks, lambda f: sts_record(bench, f))
+    seen = await send(bench, J1_ROW, masks, lambda f: sts_record(bench))
     for i, (west, east) in enumerate(seen):
         done = (i + 1) // 16
         want = want_end[done - 1] if done else 0
@@ -193,6 +191,7 @@ async def j1_tim(dut):
 
 def test_ho_poh_persist():
     import cpd_sim
+    # some seeds (5 among them) trip an assertion of cpd_tx_timing at time 0, before reset can be driven
     sources = cpd_sim.rtl_files("hopath", "txsoh/cpd_tx_timing.sv") + [HERE / "cpd_ho_poh_tb.sv"]
     cpd_sim.run("cpd_ho_poh_tb", sources, "test_ho_poh_persist", "ho_poh_persist_n1", n=1, seed=3,
                 test_dir=HERE, public=[])

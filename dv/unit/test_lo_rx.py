@@ -703,8 +703,7 @@ def test_lo_rx_hit():
     hit_checks(line_e, capture, json.loads(log_path.read_text()))
 
 
-# V5 and K4 filters taken frame-exact: per position one field and the value it changes to, in runs of
-# multiframes that alternate between the new value and the old one
+# per position, one V5 or K4 field and its new value, sent in runs of multiframes that alternate with the old one
 PERSIST_FRAMES = 136
 PERSIST_START = 8
 PERSIST_RUNS = [4, 3, 5, 4, 2, 6]
@@ -730,7 +729,7 @@ def build_persist_line(seed):
 
 
 def persist(values, count, initial):
-    """Accepted value after each arrival: taken once it has arrived in `count` multiframes in a row, the first included."""
+    """Accepted value after each arrival, taken once it arrived in `count` multiframes in a row, the first included."""
     accepted, last, run = initial, None, 0
     out = []
     for v in values:
@@ -795,7 +794,7 @@ def persist_checks(line, log):
         for q, word, played in log["reads"]:
             if q != p:
                 continue
-            near = [i for i, (index, _) in enumerate(arrivals) if played - PERSIST_GUARD < index < played + PERSIST_GUARD]
+            near = [i for i, (index, _) in enumerate(arrivals) if abs(index - played) < PERSIST_GUARD]
             if near:
                 continue
             done = [i for i, (index, _) in enumerate(arrivals) if index <= played - PERSIST_GUARD]

@@ -399,8 +399,7 @@ The first two tests run in both builds with assertions on and start from random 
        of one west POH byte flipped in chosen frames. Each filter gets a new value for 4 frames and for
        exactly 5 (2 and 3 trace periods for TIM, 3 and 4 sequence errors for LOM), in both directions, and
        the status, the accepted C2 read back and the row 8 squelch are checked after every frame. C2 covers
-       PLM and UNEQ, then come G1 RDI, H4 with LOM and the J1 trace with TIM. East must stay clean. The C2
-       case fails, because the label is taken on the sixth equal frame in both directions.
+       PLM and UNEQ, then come G1 RDI, H4 with LOM and the J1 trace with TIM. East must stay clean.
    * - ``dv/unit/test_vc4_xc.py``
      - Every byte of all three outputs is compared with a model of the three input streams (different
        pointers per input) over 12 frames: identity map, reversed slot map (at N = 16 slot 15 to slot 0

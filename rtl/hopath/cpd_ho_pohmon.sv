@@ -348,7 +348,7 @@ module cpd_ho_pohmon
             end
           end else begin
             c2_cand[slot] <= s1.data;
-            c2_run[slot]  <= '0;
+            c2_run[slot]  <= 3'd1;
           end
         end
 

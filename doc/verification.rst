@@ -63,6 +63,10 @@ Each unit document lists the checks of its own tests in detail. Tests marked 1, 
      - B1, B2 and M1 counts per frame, B2 window defects, K1/K2 and S1 filters, MS-AIS and MS-RDI, the J0
        trace with CRC-7 and TIM, no B2 count during signal fail, DCC under backpressure and on overflow, a
        reset in each domain, clock activity
+   * - ``test_rx_soh_persist.py``
+     - 1
+     - The frame at which the K2 code and the J0 trace are accepted, one frame short of the stated count and
+       exactly at it
    * - ``test_hopp.py``
      - 1, 16
      - AU-4 increment, decrement, NDF and an increment in the frame after the NDF, spaced adjustments at
@@ -72,6 +76,10 @@ Each unit document lists the checks of its own tests in detail. Tests marked 1, 
      - 1, 16
      - Generated J1, B3, C2, G1 and H4 and both monitors (B3, TIM, PLM, UNEQ, REI, RDI, H4 sequence and LOM)
        against an independent path model
+   * - ``test_ho_poh_persist.py``
+     - 1
+     - The frame at which each filter of the VC-4 POH monitor accepts and clears (C2 with PLM and UNEQ, G1
+       RDI, H4 LOM, J1 TIM), with one frame fewer than the stated count and exactly that count, both ways
    * - ``test_vc4_xc.py``
      - 1, 16
      - Slot maps against a byte-level model of the three inputs, NDF on a source change, the source flags of
@@ -89,7 +97,7 @@ Each unit document lists the checks of its own tests in detail. Tests marked 1, 
      - 1, 16
      - Every VC-12 beat against a reference receiver over a G.707 VC-4 builder, TU-12 pointer events, AIS and
        LOP, V5, J2 with CRC-7 and K4 status, the accepted J2, table reads, a relabelled source, a reset and a
-       quiet output while the RAMs clear
+       quiet output while the RAMs clear, and the multiframe at which each V5 and K4 filter accepts
    * - ``test_vc12_xc.py``
      - 1, 16
      - Per-E1 tables and the add inverse table against a table model, duplicate refusal, lookups across a

@@ -126,9 +126,26 @@ Each unit document lists the checks of its own tests in detail. Tests marked 1, 
        routing, counter banks over second boundaries, the alarm tree, transmit DCC, the receive section
        status and trace registers with their read buffers, each reset alone after an odd and an even number of
        commits
+   * - ``test_mapper_c3.py``
+     - 1
+     - The E3 and DS3 add side (group time bases, group ingress engine, C-3 builder) against an independent
+       C-3 demapper: every bit once and in order at -20 to +20 ppm, justification from the offered bytes,
+       the VC-3 POH and TU-3 pointer, loss and restart, unequipped TU-3s, slot sequence breaks, and mode
+       changes in all three directions at every phase of a group's pass
+   * - ``test_lo_tu3.py``
+     - 1 (16 in the release cases)
+     - TU-3 interpreters and the VC-3 monitor of one lane against a reference receiver: every VC-3 byte,
+       increments, decrements, NDF, AIS and LOP, B3 and REI counts per frame, B3 blocks, C2, RDI and J1 in 16
+       and 64 bytes, fast acquisition, a reset in traffic
+   * - ``test_desync_c3.py``
+     - 1
+     - The C-3 destuffer, group egress engine and group loop against an independent C-3 mapper: every bit
+       once and in order at -20 to +20 ppm, the egress rule, jitter over 32 frames, one TU-3 and one AU-4
+       adjustment at the fastest leak, all-ones during and after a defect, two groups on one store
    * - ``dv/model/test_*.py``
      - none
-     - The model itself (scrambler, BIP, CRC-7, pointer codec, C-12 mapping, NCO loop) on small known cases
+     - The model itself (scrambler, BIP, CRC-7, pointer codec, C-12 and C-3 mappings, TU-3 pointers, VC-3 POH,
+       the group bus and both NCO loops) on small known cases
 
 Top-level tests
 ---------------

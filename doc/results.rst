@@ -828,6 +828,25 @@ built, or a weakness found by a test, a review or reasoning.
        two-core CI run takes 64.0 minutes and ``make test-release`` passes, but a release also needs every
        unit laid out on its current RTL, and three are not.
 
+   * - E3 and DS3
+     - The modes are specified in :doc:`interface` and the units below pass their own benches, but none of
+       them is instantiated in ``cpd_top`` yet: the group time bases (``cpd_group_time``), the group ingress
+       engine and C-3 builder (``cpd_mapper_group``, ``cpd_mapper_c3``), the TU-3 interpreters and VC-3
+       monitor (``cpd_lo_tu3``, ``cpd_lo_vc3_mon``) and the C-3 destuffer, group egress engine and group loop
+       (``cpd_desync_c3``, ``cpd_desync_group``). Not built: the TUG-3 multiplexer, the group and TUG-3
+       tables with their refusals, the group SNCP entries, the host registers and counters, and every
+       top-level test. ``make lint`` and ``make elab`` check the units as tops of their own. None has been
+       synthesized, and the one-cycle state updates over 48 TU-3s at N = 16 are not timed.
+   * - E3 and DS3 units
+     - A TU-3 and an AU-4 adjustment in one frame end 0.313 UI from the predicted phase after 64 frames
+       (``test_desync_c3_ds3_same_frame_absorbed``, an expected failure), because the group loop samples the
+       store once per rotation at one phase of the TUG-3 byte lattice. The same bias, up to about 0.2 UI, and a
+       drift of up to 0.004 UI per frame after acquisition eat into the margins of the passing cases. The
+       byte positions of the C-bits and opportunities in the E3 and DS3 C-3 agree between the model and both
+       units and with the G.707 field counts, but have not been checked against the text of the
+       standard. The monitor accepts the VC-3 trace of one selected TU-3 only. Its TIM and first B3 block
+       differ from the model's at start-up. The benches run at N = 1, with one N = 16 run of the TU-3
+       interpreters in the release cases.
    * - Not built
-     - VC-3, virtual concatenation, tandem connection monitoring, STM-64 and E1 retiming, all of them later
+     - Virtual concatenation, tandem connection monitoring, STM-64 and E1 retiming, all of them later
        work.

@@ -1,3 +1,4 @@
+import copy
 import sys
 from fractions import Fraction
 from pathlib import Path
@@ -20,7 +21,9 @@ from model.vc3 import (  # noqa: E402
 from model.vc3_bus import (  # noqa: E402
     GroupBus, GroupEgress, GroupIngress, GroupSink, GroupTimeBase, _window_ptp, ingress_faults,
 )
-from model.vc3_loop import GROUP_RATES, C3DropChain, credit_class, crossing_column  # noqa: E402
+from model.vc3_loop import (  # noqa: E402
+    GROUP_RATES, C3DropChain, C3Published, GroupLoop, column_class, credit_class, crossing_column,
+)
 
 # per subframe, as G.707 counts them: information, control, opportunity, overhead and fixed stuff bits
 G707_COUNTS = {
@@ -568,29 +571,103 @@ def test_line_round_trip(name, ppm):
     assert ptp <= 1 / 16 and step <= 1 / 16
 
 
+def _byte_bits(mapping):
+    """Mean data bits of each C-3 byte by row and column, a justification bit at its nominal share."""
+    share = Fraction(1, 2) if mapping is E3 else Fraction(1, 3)
+    kinds = mapping.kinds.reshape(9, 84, 8)
+    return (kinds == "I").sum(axis=2) + share * (kinds == "S").sum(axis=2)
+
+
+def _column_bits(mapping):
+    return list(_byte_bits(mapping).sum(axis=0))
+
+
 @pytest.mark.parametrize("name", ["E3", "DS3"])
 def test_group_loop_credits_follow_the_c3_layout(name):
     mapping = MAPPINGS[name]
     rate = GROUP_RATES[name]
     nominal = NOMINAL_BITS[name]
-    share = Fraction(1, 2) if name == "E3" else Fraction(1, 3)
-
-    # mean data bits per frame in each C-3 column, a justification bit at its nominal share
-    kinds = mapping.kinds.reshape(9, 84, 8)
-    data = [(kinds[:, j] == "I").sum() + share * (kinds[:, j] == "S").sum() for j in range(84)]
+    data = _column_bits(mapping)
     assert {j for j in range(84) if data[j] == 0} == rate.empty
     assert all(data[j] == 72 for j in range(84) if j not in rate.empty and j not in rate.columns)
-    classes = [0, 72] + [data[j] for j in rate.columns]
-    assert list(rate.credit_tu) == [round(Fraction(4096) * (nominal + x) / 774) for x in classes]
-    assert rate.credit_au == rate.credit_tu[0] == round(Fraction(4096 * nominal, 774))
+    crossing = [0, 72] + [data[j] for j in rate.columns]
+
+    # mean delay in VC-4 byte times, three for every byte and the row crossing for the crossing column
+    byte_time = Fraction(mapping.kbit, 19440)
+    assert byte_time == Fraction(nominal, 2430)
+    tu3 = [round(4096 * byte_time * (3 + Fraction(15) * x / nominal)) for x in crossing]
+    au4 = [round(4096 * byte_time * (3 + Fraction(9) * x / nominal)) for x in crossing]
+    assert list(rate.credit_tu) == tu3
+    assert list(rate.credit_au) == au4
+    assert rate.credit_au[0] == rate.credit_tu[0]
 
     # the crossing column under a pointer, and its class
     assert crossing_column(0) == 84 and crossing_column(84) == 0 and crossing_column(85 + 83) == 1
     for j, cls in [(rate.columns[0], 2), (rate.columns[1], 3), (min(rate.empty), 0)]:
         pointer = (84 - (j + 1)) % 85 + 85 * 4
+        assert column_class(rate, pointer) == cls
         assert credit_class(rate, pointer, pointer + 1) == cls
         assert credit_class(rate, pointer + 1, pointer) == cls
     assert credit_class(rate, 84, 83) == 0
+    assert column_class(rate, 84) == 0
+
+
+# an AU-4 decrement from the model's aligned AU-4 pointer moves the VC-4 POH and fixed stuff across the
+# section overhead, not TUG-3 column 85, so every VC-3 byte moves by exactly three byte times
+_AU4_DECREMENT = "AU-4 decrement: every VC-3 byte moves 3 byte times, a measured credit of {} against C_AU = {}"
+
+# across the pointer wrap the column that crosses is that of pointer 764, not of the lower pointer 0
+_TU3_WRAP = "TU-3 adjustment between 764 and 0: a measured credit of {} against C_TU = {} at the lower pointer"
+
+
+@pytest.mark.parametrize("name, event, pointer", [
+    ("E3", "inc", 85 + 1), ("E3", "dec", 85 + 3), ("E3", "inc", 300), ("DS3", "dec", 85 + 27),
+    ("DS3", "inc", 85 + 81), ("E3", "au_inc", 85 + 1), ("DS3", "au_inc", 85 + 81), ("E3", "au_dec", 300),
+    ("E3", "inc", 763), ("DS3", "dec", 1),
+    pytest.param("E3", "inc", 764, marks=pytest.mark.xfail(strict=True, reason=_TU3_WRAP.format(21724, 23544))),
+    pytest.param("DS3", "dec", 0, marks=pytest.mark.xfail(strict=True, reason=_TU3_WRAP.format(28278, 30098))),
+    pytest.param("E3", "au_dec", 85 + 1, marks=pytest.mark.xfail(strict=True, reason=_AU4_DECREMENT.format(
+        21724, 22793))),
+    pytest.param("DS3", "au_dec", 300, marks=pytest.mark.xfail(strict=True, reason=_AU4_DECREMENT.format(
+        28278, 29370))),
+])
+def test_group_loop_credits_are_the_mean_delay_on_the_line(name, event, pointer):
+    """Each credit against the delay that the model's own placers give the VC-3 bytes, weighted by data bits."""
+    mapping = MAPPINGS[name]
+    rate = GROUP_RATES[name]
+    at = 3
+
+    def beats(schedule):
+        chain = C3DropChain(name, E1Source(3, 0), pointer=pointer)
+        chain.send(9, schedule)
+        return chain.beats()
+
+    if event.startswith("au_"):
+        cycles, index = beats({at: lambda c: c.script_au4(event[3:])})
+        cls = column_class(rate, pointer)
+        credit = rate.credit_au[cls]
+    else:
+        cycles, index = beats({at: lambda c: c.script_tu3(event)})
+        after = (pointer + (1 if event == "inc" else -1)) % 765
+        cls = credit_class(rate, pointer, after)
+        credit = rate.credit_tu[cls]
+    reference, reference_index = beats({})
+    count = min(cycles.size, reference.size)
+    assert np.array_equal(index[:count], reference_index[:count])
+
+    # one whole VC-3 after the adjustment
+    first = np.nonzero((index == 0) & (cycles > (at + 2) * 2430))[0][0]
+    window = slice(first, first + 765)
+    bits = np.zeros((9, 85), dtype=object)
+    bits[:, 1:] = _byte_bits(mapping)
+    weight = bits.reshape(-1)[index[window]]
+    delay = (cycles[window] - reference[window]).astype(object)
+    mean = Fraction(sum(weight * delay)) / sum(weight)
+    assert sum(weight) == NOMINAL_BITS[name]
+    assert (mean > 0) == event.endswith("inc")
+    assert round(4096 * abs(mean) * Fraction(NOMINAL_BITS[name], 2430)) == credit
+    moves = set(np.unique(np.abs(cycles[window] - reference[window])).tolist())
+    assert moves <= ({3, 12} if event.startswith("au_") else {3, 18})
 
 
 def _delivered(chain, source):
@@ -664,17 +741,18 @@ def _adjustment(name, event, pointer, frames=190, at=110):
 
 @pytest.mark.parametrize("name, event, pointer, cls", [
     ("E3", "inc", 85 + 1, 3), ("E3", "dec", 85 + 3, 2), ("DS3", "inc", 85 + 81, 2), ("DS3", "dec", 85 + 27, 3),
-    ("E3", "au_inc", 300, None), ("DS3", "au_dec", 300, None),
+    ("E3", "au_inc", 300, 0), ("DS3", "au_dec", 300, 1), ("E3", "au_inc", 85 + 1, 3),
 ])
 def test_group_loop_absorbs_one_adjustment(name, event, pointer, cls):
     rate = GROUP_RATES[name]
     step, absorbed, shift, chain = _adjustment(name, event, pointer)
-    if cls is not None:
+    if event.startswith("au_"):
+        assert column_class(rate, pointer) == cls
+        credit = rate.credit_au[cls] / 4096
+    else:
         after = pointer + (1 if event == "inc" else -1)
         assert credit_class(rate, pointer, after) == cls
         credit = rate.credit_tu[cls] / 4096
-    else:
-        credit = rate.credit_au / 4096
     print(f"{name} {event} at pointer {pointer}: largest step {step:.4f} UI, absorbed in {absorbed:.1f} frames, "
           f"moved {shift:+.2f} UI against a credit of {credit:.2f} UI")
     assert step <= 0.125
@@ -690,6 +768,45 @@ def test_group_loop_keeps_the_lower_bound_of_the_egress_rule():
     chain = C3DropChain("DS3", source, pointer=300, cfg=DesyncConfig(leak_rate=0))
     chain.run(190, {110: lambda c: c.script_au4("dec")})
     _delivered(chain, source)
+    assert chain.loop.nco.deferred >= 1
+
+
+def test_group_loop_defers_a_leak_step_without_room():
+    loop = GroupLoop(DesyncConfig(leak_rate=0))
+    s = loop.nco
+    s.run, s.mode, s.ais, s.I, s.acc = 1, 1, 0, 100, 600
+    t = 1000
+    s.T = (t + 4096) << 24
+
+    def rotation(loop, t, leak_bit):
+        pub = C3Published(W=8 * (loop.nco.I + 56), since=127)
+        return loop.rotation(1, t, (0, 0), 0, 0, (pub, pub), (0, 0), 0, leak_bit, lambda lane, i: i & 0xFF)
+
+    # the next byte exactly 4,096 ahead leaves no room
+    assert rotation(loop, t, 0) == [] and s.room == 0
+
+    # the step back is deferred and the leak bit kept, and the first byte sits on the lower bound
+    t += 1782
+    twin = copy.deepcopy(loop)
+    issued = rotation(loop, t, 1)
+    assert issued == rotation(twin, t, 0)
+    assert s.acc == 600 and s.lbit == 0 and s.deferred == 1
+    assert (issued[0][0] - t) % 65536 == 4096 - 1782
+    room = s.room
+
+    # with room the next pass takes the step, one sixteenth back on every byte
+    twin = copy.deepcopy(loop)
+    issued = rotation(loop, t + 1782, 1)
+    same = rotation(twin, t + 1782, 0)
+    assert room == 1 and (same[0][0] - t) % 65536 > 4096
+    assert s.acc == 600 - 256 and s.lbit == 1 and twin.nco.acc == 600
+    count = min(len(issued), len(same))
+    assert count >= 13 and all((b[0] - a[0]) % 65536 == 1 for a, b in zip(issued[:count], same[:count]))
+
+    # a step forward never waits
+    s.acc, s.room = -600, 0
+    rotation(loop, t + 2 * 1782, 0)
+    assert s.acc == -600 + 256 and s.lbit == 0 and s.deferred == 1
 
 
 def test_group_loop_starts_with_all_ones_at_the_nominal_rate():
@@ -736,6 +853,14 @@ def test_sink_finds_every_fault():
     assert early.rule_faults() == [(0, "stamp not within the lead of the pass's first visit")]
     late = sink_of([(records[0][0], records[0][1], (records[0][2] - 1500) % 65536)])
     assert late.rule_faults() == [(0, "issued a pass late")]
+
+    # the lower bound 4,096 - R is kept exactly
+    head = bus.pass_start(1, records[0][0] - 62)
+    advance = int(timebase.value(head) - timebase.value(head - 63)) % 65536
+    bound = (int(timebase.value(head)) + 4096 - advance) % 65536
+    assert sink_of([(records[0][0], records[0][1], bound)]).rule_faults() == []
+    below = sink_of([(records[0][0], records[0][1], (bound - 1) % 65536)])
+    assert below.rule_faults() == [(0, "issued a pass late")]
     twice = sink_of(records[:10] + [(records[9][0],) + records[10][1:]] + records[11:20])
     assert twice.rule_faults() == [(10, "two bytes at one visit")]
 

@@ -264,7 +264,7 @@ class GroupSink:
         ahead = (stamps - self.timebase.value(heads)) % TTB_WRAP
         advance = self.timebase.value(heads) - self.timebase.value(heads - self.bus.rotation)
         flag(ahead >= GROUP_EGRESS_LEAD, "stamp not within the lead of the pass's first visit")
-        flag(ahead < GROUP_EGRESS_LEAD - 1 - advance % TTB_WRAP, "issued a pass late")
+        flag(ahead < GROUP_EGRESS_LEAD - advance % TTB_WRAP, "issued a pass late")
         steps = np.diff(stamps) % TTB_WRAP
         flag(np.concatenate([[False], (steps == 0) | (steps >= GROUP_EGRESS_LEAD)]), "stamp not after the previous one")
         return sorted(faults.items())

@@ -27,27 +27,29 @@ class GroupRate:
     start_lead: int
     fill_centre: int
     credit_tu: tuple
-    credit_au: int
+    credit_au: tuple
     columns: tuple
     empty: frozenset
 
 
-# credit classes by the C-3 column j at TUG-3 column 86: class 2 and 3 are the columns named, class 0 the
+# credit classes by the C-3 column j at TUG-3 column 85: class 2 and 3 are the columns named, class 0 the
 # columns in empty and the POH, class 1 every other column
 GROUP_RATES = {
-    "E3": GroupRate("E3", 2378, 9546, (22734, 23115, 22996, 23107), 22734, (81, 82), frozenset(
-        [0, 4, 8, 12, 16, 17, 21, 25, 29, 33, 37, 38, 42, 46, 50, 54, 58, 59, 63, 67, 71, 75, 79, 80])),
-    "DS3": GroupRate("DS3", 1840, 9008, (29593, 29974, 29831, 29609), 29593, (2, 57), frozenset([0, 1, 28, 29, 56])),
+    "E3": GroupRate("E3", 2378, 9546, (21724, 23544, 22976, 23506), (21724, 22816, 22475, 22793), (81, 82),
+                    frozenset([0, 4, 8, 12, 16, 17, 21, 25, 29, 33, 37, 38, 42, 46, 50, 54, 58, 59, 63, 67, 71, 75,
+                               79, 80])),
+    "DS3": GroupRate("DS3", 1840, 9008, (28278, 30098, 29415, 28353), (28278, 29370, 28960, 28323), (2, 57),
+                     frozenset([0, 1, 28, 29, 56])),
 }
 
 
 def crossing_column(pointer):
-    """VC-3 column at TUG-3 column 86 under a pointer."""
+    """VC-3 column at TUG-3 column 85 under a pointer."""
     return (C3_COLS - pointer % VC3_COLS) % VC3_COLS
 
 
-def credit_class(rate, before, after):
-    column = crossing_column(min(before, after))
+def column_class(rate, pointer):
+    column = crossing_column(pointer)
     if column == 0:
         return 0
     j = column - 1
@@ -56,11 +58,16 @@ def credit_class(rate, before, after):
     return 0 if j in rate.empty else 1
 
 
+def credit_class(rate, before, after):
+    return column_class(rate, min(before, after))
+
+
 @dataclass
 class C3Published:
     W: int = 0
     adj: int = 0
     cls: int = 0
+    acls: int = 0
     since: int = 0
     frame: int = 0
 
@@ -81,7 +88,9 @@ class GroupNco:
     acq: int = 0
     fbit: int = 0
     lbit: int = 0
+    room: int = 0
     slips: int = 0
+    deferred: int = 0
 
 
 class GroupLoop:
@@ -118,7 +127,7 @@ class GroupLoop:
         pub = pubs[y]
         au = aus[y]
         if frame is not None and ((frame - pub.frame) & 0xFFFF) >= 2:
-            pub = C3Published(pub.W, pub.adj, pub.cls, 0, pub.frame)
+            pub = C3Published(pub.W, pub.adj, pub.cls, pub.acls, 0, pub.frame)
 
         # path start
         if not s.run or s.mode != mode or s.pos != pos[s.lane]:
@@ -126,7 +135,7 @@ class GroupLoop:
             s.P = P_NOM
             s.acc = 0
             s.seen = s.seen_au = s.acq = 0
-            s.fbit = s.lbit = 0
+            s.fbit = s.lbit = s.room = 0
             s.run = 1
             s.mode = mode
             s.ais = 1
@@ -152,7 +161,7 @@ class GroupLoop:
             d = (pub.adj - s.seen) & 0xFF
             a = (au - s.seen_au) & 0xFF
             change = {1: -rate.credit_tu[pub.cls], 255: rate.credit_tu[pub.cls]}.get(d, 0)
-            change += {1: -rate.credit_au, 255: rate.credit_au}.get(a, 0)
+            change += {1: -rate.credit_au[pub.acls], 255: rate.credit_au[pub.acls]}.get(a, 0)
             s.acc = sat_acc(s.acc + change)
             s.seen = pub.adj
             s.seen_au = au
@@ -162,6 +171,7 @@ class GroupLoop:
                 data = self._recentre(y, pos[y], pub, au)
 
         # fill, error, loop filter, leak
+        deferred = False
         if data:
             fill = signed(16 * pub.W - 128 * s.I, 20) + signed((s.T >> 24) - t, 16)
             big = (((fill - rate.fill_centre) << 8) - s.acc) << 16
@@ -173,10 +183,14 @@ class GroupLoop:
                 ki = cfg.ki_shift + KI_BASE
             s.P = max(P_MIN, min(P_MAX, s.P - (big >> ki)))
             period = max(P_MIN, min(P_MAX, s.P - (big >> kp)))
+            # a step back waits for room, so the first byte of the next pass keeps the egress rule's lower bound
             if leak_bit != s.lbit:
-                if s.acc >= LEAK_Q:
+                if s.acc >= LEAK_Q and s.room:
                     s.acc -= LEAK_Q
                     s.T = (s.T - (1 << 24)) & T_MASK
+                elif s.acc >= LEAK_Q:
+                    deferred = True
+                    s.deferred += 1
                 elif s.acc <= -LEAK_Q:
                     s.acc += LEAK_Q
                     s.T = (s.T + (1 << 24)) & T_MASK
@@ -199,11 +213,13 @@ class GroupLoop:
                 issued.append((stamp, 0xFF))
             s.T = (s.T + period) & T_MASK
 
-        # frame and leak bits
-        s.lbit = leak_bit
+        # frame and leak bits, room
+        if not deferred:
+            s.lbit = leak_bit
         if frame_bit != s.fbit and s.acq:
             s.acq -= 1
         s.fbit = frame_bit
+        s.room = int((((s.T + (1 << 23)) >> 24) - t) % TTB_WRAP > GROUP_EGRESS_LEAD)
         return issued
 
 
@@ -221,6 +237,7 @@ class _IndexTu3(PointerPlacer):
         super().__init__(_IndexVc3(), pointer, VC3_BYTES, 1, TU3_SPLIT, TU3_OFFSETS)
         self.number = 0
         self.events = {}
+        self.pointers = []
 
     def frame(self):
         tug3 = np.zeros(TUG3_BYTES, np.int64)
@@ -229,6 +246,7 @@ class _IndexTu3(PointerPlacer):
         self.place(tug3, TU3_POSITIONS, TU3_H1, TU3_H2, [TU3_H3])
         if event in ("inc", "dec"):
             self.events[self.number] = (event, before, self.pointer)
+        self.pointers.append((before, self.pointer))
         rows = np.arange(TUG3_BYTES) // TUG3_COLS
         tug3 = np.where(tug3 >= 1000, tug3 + 10000 * rows + 100000 * self.number, 0)
         self.number += 1
@@ -250,13 +268,15 @@ class C3DropChain:
     """One E3 or DS3 of the small build from source bits to egress stamps: C-3, VC-3, TU-3 in TUG-3 k of an
     AU-4, C-3 destuffer and group loop, on the cycle grid of the transmit domain.
 
-    The line runs on the transmit cycle grid, so line byte i of frame f arrives in cycle 2430 f + i. A beat is
-    published to passes whose first visit comes after it, and each pass samples the group time base in the
-    cycle of its first visit.
+    The line runs on the transmit cycle grid, so line byte i of frame f arrives in cycle 2430 f + i. Pass
+    cycles are those of the port. A pass is presented to the engine 13 cycles before its first visit reaches
+    the port, sees the beats presented at least two cycles before that, and takes t at the port.
     """
 
     FRAME = 2430
     HALF = 1215
+    LATENCY = 13
+    PUBLISH_DELAY = 2
 
     def __init__(self, name, source, pointer=TU3_ALIGNED_PTR, k=0, group=0, cfg=None, slot_origin=0):
         self.name = name
@@ -339,7 +359,7 @@ class C3DropChain:
         self.written = np.cumsum(counts)
         self.beat_frames = cycles // self.FRAME
 
-        # adjustment count and class, changed at the first VC-3 beat from row 3 of the TUG-3 frame that adjusts
+        # adjustment count and class, changed at the first VC-3 beat from H3 of the TUG-3 frame that adjusts
         rate = GROUP_RATES[self.name]
         self.adjust = np.zeros(cycles.size, np.int64)
         self.classes = np.zeros(cycles.size, np.int64)
@@ -349,22 +369,29 @@ class C3DropChain:
                 self.adjust[at[0]:] += 1 if event == "inc" else -1
                 self.classes[at[0]:] = credit_class(rate, before, after)
 
+        # class at the pointer in force, which changes at H3
+        pointers = np.array(self.index_tu3.pointers, np.int64)
+        in_force = np.where(row >= 2, pointers[tug3_frame, 1], pointers[tug3_frame, 0])
+        self.au_classes = np.array([column_class(rate, p) for p in range(TU3_OFFSETS)], np.int64)[in_force]
+
         # AU-4 adjustment count, changed at the H3 bytes of the frame that adjusts
         self.au_cycles = np.array([f * self.FRAME + self.geo.h3(0)[-1] for f, _ in self.au_events], np.int64)
         self.au_steps = np.array([step for _, step in self.au_events], np.int64)
 
     def _published(self, cycle):
-        last = int(np.searchsorted(self.beat_cycles, cycle, side="left")) - 1
+        last = int(np.searchsorted(self.beat_cycles, cycle - self.PUBLISH_DELAY, side="right")) - 1
+        au = int(self.au_steps[self.au_cycles < cycle].sum()) & 0xFF
         if last < 0:
-            return C3Published(), 0
+            return C3Published(), au
         written = int(self.written[last])
         pub = C3Published(written & 0xFFFF, int(self.adjust[last]) & 0xFF, int(self.classes[last]),
-                          min(SINCE_MAX, written // 8), int(self.beat_frames[last]) & 0xFFFF)
-        au = int(self.au_steps[self.au_cycles < cycle].sum()) & 0xFF
+                          int(self.au_classes[last]), min(SINCE_MAX, written // 8),
+                          int(self.beat_frames[last]) & 0xFFFF)
         return pub, au
 
     def _reader(self, cycle):
-        written = int(self.written[max(0, int(np.searchsorted(self.beat_cycles, cycle, side="left")) - 1)]) // 8
+        last = int(np.searchsorted(self.beat_cycles, cycle - self.PUBLISH_DELAY, side="right")) - 1
+        written = int(self.written[max(0, last)]) // 8
 
         def read(lane, index):
             behind = (written - index) % 8192
@@ -375,24 +402,33 @@ class C3DropChain:
             return int(self.store[unwrapped])
         return read
 
-    def run(self, frames, schedule=None):
-        """Runs the line for frames (a schedule maps a frame number to a callable on the chain), then the loop."""
+    def send(self, frames, schedule=None):
+        """Runs the line for frames, a schedule mapping a frame number to a callable on the chain."""
         schedule = schedule or {}
         for frame in range(frames):
             if frame in schedule:
                 schedule[frame](self)
             self._line(1)
+
+    def beats(self):
+        """Cycle and VC-3 byte index of every beat so far."""
+        return np.concatenate(self.cycles), np.concatenate(self.tags) % 10000 - 1000
+
+    def run(self, frames, schedule=None):
+        """Runs the line for frames, then the loop."""
+        self.send(frames, schedule)
         self._destuff()
 
         # passes whose published entries are complete
-        head = self.bus.pass_start(self.group, 0)
+        head = self.bus.pass_start(self.group, self.LATENCY)
         for first in range(head, int(self.beat_cycles[-1]) - self.FRAME, self.bus.rotation):
-            pub, au = self._published(first)
-            frame = first // self.FRAME
-            half_frames = -(-first // self.HALF)
+            presented = first - self.LATENCY
+            pub, au = self._published(presented)
+            frame = presented // self.FRAME
+            half_frames = -(-presented // self.HALF)
             leak_bit = (half_frames >> self.loop.cfg.leak_rate) & 1
             issued = self.loop.rotation(self.mode, self.timebase.value_of(first), (self.k, self.k), 0, 0,
-                                        (pub, pub), (au, au), frame & 1, leak_bit, self._reader(first),
+                                        (pub, pub), (au, au), frame & 1, leak_bit, self._reader(presented),
                                         frame & 0xFFFF)
             for visit, (stamp, byte) in enumerate(issued):
                 self.records.append((first + visit, byte, stamp))

@@ -846,7 +846,11 @@ built, or a weakness found by a test, a review or reasoning.
        units and with the G.707 field counts, but have not been checked against the text of the
        standard. The monitor accepts the VC-3 trace of one selected TU-3 only. Its TIM and first B3 block
        differ from the model's at start-up. The benches run at N = 1, with one N = 16 run of the TU-3
-       interpreters in the release cases.
+       interpreters in the release cases. The group loop's leak credits hold for increments with the carrying
+       VC-4 aligned to the STM rows. An AU-4 decrement, an adjustment across the pointer wrap between 764 and
+       0, and an AU-4 not at a multiple of 87 move the bits by a different amount than the credit (four
+       expected failures in the model's ``test_vc3.py``, for example 21,724 against 22,793 for an E3 AU-4
+       decrement).
    * - Not built
      - Virtual concatenation, tandem connection monitoring, STM-64 and E1 retiming, all of them later
        work.

@@ -659,6 +659,12 @@ module that they use has changed since.
      - 6,026 um2
      - +941.5 / +1,484.6 ps
      - +30.2 / +24.3 ps
+   * - ``cpd_lo_rx`` (``PNR_TILE_BITS=1024``)
+     - 698bc0d
+     - 101,227
+     - 22,241 um2
+     - +34.0 / +362.7 ps
+     - +58.0 / +22.3 ps
 
 The units below have not yet been taken through the flow on their current RTL. The runs that were made are
 listed with the stage they reached.
@@ -679,9 +685,6 @@ listed with the stage they reached.
        those ports (``syn/cpd_top.sdc``). The second run at bb9ec5c passed clock tree synthesis and global
        routing, and was stopped in the first detailed-routing iteration (2,030 violations at 30%) for lack of
        time and memory beside the other layouts.
-   * - ``cpd_lo_rx`` (``PNR_TILE_BITS=1024``)
-     - One run at 698bc0d passed clock tree synthesis and global routing, and was stopped in the first
-       detailed-routing iteration for the same reason.
 
 
 The worst paths of ``cpd_ho_pohgen`` and ``cpd_tx_soh`` run from an input port straight to an output port,

@@ -642,11 +642,11 @@ module that they use has changed since.
      - +275.1 / +474.2 ps
      - +29.4 / +23.2 ps
    * - ``cpd_ho_pohmon``
-     - 698bc0d
-     - 30,295
-     - 4,637 um2
-     - +397.2 / +530.6 ps
-     - +33.4 / +21.6 ps
+     - 590891b
+     - 30,758
+     - 4,681 um2
+     - +421.5 / +543.6 ps
+     - +41.9 / +18.1 ps
    * - ``cpd_rx_framer``
      - fbe167d
      - 30,975

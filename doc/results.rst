@@ -156,8 +156,11 @@ included, takes the compiled Verilator runtime from ``build/verilated`` when an 
 flags left it there, and the top-level harness is compiled at ``-O2``.
 
 The runs below were made on clean clones with an empty ``HOME``. The coverage, mutant and formal figures
-further down come from the first row. Commit 4e10f6f differs from 68f12c7 only in documents and gate-level
-wrappers.
+further down come from the first row. Commit d024254 differs from the tree of this document only in
+documents, and it adds the E3 and DS3 unit benches, the persistence tests and the VC-3 model tests to the
+tree of 68f12c7. Commit 4e10f6f differs from 68f12c7 only in documents and gate-level wrappers. The
+eight-core run was not repeated at d024254, because the layouts of ``cpd_vc12_xc`` and ``cpd_host`` held
+most of the machine's cores and memory while the release was prepared.
 
 .. list-table::
    :header-rows: 1
@@ -168,8 +171,14 @@ wrappers.
      - Time
      - Outcome
    * - Two cores (``taskset -c 0,1``, ``JOBS=2``)
+     - d024254
+     - 62.2 min, against the 75 min aimed at for a two-core machine
+     - 279 passed tests and 5 expected failures of the E3 and DS3 units (the test stage took 51.1 min,
+       6,125 CPU seconds), coverage as below, 28 of 30 mutants killed and 2 waived, every proof task passed.
+       Place-and-route runs were using the other six cores.
+   * - Two cores (``taskset -c 0,1``, ``JOBS=2``)
      - 68f12c7
-     - 64.0 min, against the 75 min aimed at for a two-core machine
+     - 64.0 min
      - 193 passed tests (the test stage took 51.8 min), coverage as below, 28 of 30 mutants killed and 2
        waived, every proof task passed. Place-and-route runs were using the other six cores.
    * - Eight cores
@@ -244,10 +253,11 @@ CI runs (``pointer_events``, ``dcc_receive`` and ``dcc_transmit`` of the small b
 Coverage
 --------
 
-Coverage was measured in the two-core run of commit 68f12c7 as ``.ci/run`` does it: ``make test`` with
-``CPD_COVERAGE=1``, then ``make coverage-report``, with 118 simulation runs merged (the release cases are not
-among them). The run gave 99.81 % of RTL lines and 99.15 % of branches against the 90 % target, and all 60 of the test plan's
-cover points were hit. The exclusions and their reasons are in ``dv/coverage/exclusions.tsv``.
+Coverage was measured in the two-core run of commit d024254 as ``.ci/run`` does it: ``make test`` with
+``CPD_COVERAGE=1``, then ``make coverage-report``, with 129 simulation runs merged (the release cases are not
+among them). The run gave 99.66 % of RTL lines and 98.28 % of branches against the 90 % target, and all 60 of
+the test plan's cover points were hit. The ``desync``, ``lorx`` and ``mapper`` rows include the E3 and DS3
+units, which only their own benches exercise. The exclusions and their reasons are in ``dv/coverage/exclusions.tsv``.
 ``dv/coverage/report.py`` fails on an unhit or absent plan cover point. The method and the cover points are
 described in ``doc/verification.rst``.
 
@@ -261,15 +271,15 @@ described in ``doc/verification.rst``.
      - Branches hit
      - Branches
    * - ``common``
-     - 53
-     - 53
-     - 55
-     - 56
+     - 54
+     - 54
+     - 61
+     - 62
    * - ``desync``
-     - 205
-     - 205
-     - 192
-     - 192
+     - 390
+     - 396
+     - 331
+     - 348
    * - ``hopath``
      - 383
      - 383
@@ -286,15 +296,15 @@ described in ``doc/verification.rst``.
      - 180
      - 180
    * - ``lorx``
-     - 319
-     - 319
-     - 231
-     - 234
+     - 588
+     - 588
+     - 377
+     - 382
    * - ``mapper``
-     - 150
-     - 153
-     - 178
-     - 178
+     - 326
+     - 329
+     - 312
+     - 314
    * - ``rxline``
      - 298
      - 298
@@ -316,10 +326,10 @@ described in ``doc/verification.rst``.
      - 105
      - 106
    * - Total
-     - 2589
-     - 2594
-     - 1521
-     - 1534
+     - 3220
+     - 3231
+     - 1946
+     - 1980
 
 .. list-table:: Exclusions applied
    :header-rows: 1
@@ -334,11 +344,11 @@ described in ``doc/verification.rst``.
      - 36
      - Assertion support logic, never synthesized
    * - ``rtl/*.sv`` ``/\breturn\b/``
-     - 67
-     - 44
+     - 130
+     - 128
      - Function arms that return, not counted by Verilator 5.052
    * - ``rtl/cpd_pkg.sv`` ``*``
-     - 59
+     - 65
      - 10
      - Package functions, constants built during elaboration or inlined at callers
    * - ``rtl/host/cpd_host_counters.sv`` ``function pend_width``
@@ -489,7 +499,7 @@ adds B1 errors during MS-AIS.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 30 rows. The ``make mutants`` of the last full run (commit c603e6a) gave
+``dv/mutants/mutants.tsv`` holds 30 rows. The ``make mutants`` of the last full run (commit d024254) gave
 the figures below, with no open survivor.
 
 .. list-table::
@@ -507,7 +517,7 @@ the figures below, with no open survivor.
 Formal proofs
 -------------
 
-``make formal`` passed every task in the last full run (commit c603e6a). Each property also runs as
+``make formal`` passed every task in the last full run (commit d024254). Each property also runs as
 concurrent SVA in Verilator. The proofs are listed in ``syn/formal/README.rst`` with their sizes, times,
 environments and the faults each was shown to catch.
 

@@ -376,6 +376,13 @@ brought to its first release.
      - The store bound and hold exception of the FIFO array are applied from the ``rpt_i`` ports
      - ``make pnr PNR_UNIT=cpd_host`` at bb9ec5c passed clock tree synthesis, and its detailed routing has not
        yet been run to its end
+   * - C14
+     - Laid out alone, ``cpd_vc12_xc`` fails hold at BC by up to 10.6 ps on 35 write data pins of the SNCP
+       selector's state RAM tile, each driven straight from the ``nxt`` register. The hold repair after
+       global routing saw them clean, and the routed parasitics took them below zero.
+     - Low (layout)
+     - None yet. A hold margin for the repair after global routing, or a register in front of the tile
+     - ``make pnr PNR_UNIT=cpd_vc12_xc`` at bb9ec5c, listed as a miss in the results
 
 VC-3 extension
 --------------

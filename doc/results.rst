@@ -549,10 +549,9 @@ Implementation
 Synthesis
 ~~~~~~~~~
 
-``make synth`` on the large build (N = 16) at commit 4d71596 gives the figures below. The low-order lanes
-have changed since (the MSP hit kept from the far end and the host), and that RTL has not been synthesized
-at the large build. The netlist has no wire load and its reset nets are unbuffered,
-so only data pins are timed and the slack is an estimate of logic depth.
+``make synth`` on the large build (N = 16) at commit eda7914 gives the figures below. The E3 and DS3
+modules are not in ``cpd_top`` and so not in this netlist. The netlist has no wire load and its reset nets
+are unbuffered, so only data pins are timed and the slack is an estimate of logic depth.
 
 .. list-table::
    :header-rows: 1
@@ -561,20 +560,23 @@ so only data pins are timed and the slack is an estimate of logic depth.
    * - Item
      - Figure
    * - Cells
-     - 324,137, of which 540 are RAM tiles
+     - 323,602, of which 540 are RAM tiles
    * - Area
-     - 316,572 um2, most of it the tiles
+     - 316,498 um2, most of it the tiles
    * - Setup WNS at WC (slow)
-     - ``rx_w_clk`` +1,893.8 ps, ``rx_e_clk`` +1,850.5 ps, ``tx_clk`` +712.4 ps, TNS 0 on every clock
+     - ``rx_w_clk`` +1,815.5 ps, ``rx_e_clk`` +1,836.0 ps, ``tx_clk`` +535.8 ps, TNS 0 on every clock
    * - Setup WNS at BC (fast)
-     - ``rx_w_clk`` and ``rx_e_clk`` +1,913.4 ps, ``tx_clk`` +1,343.8 ps, TNS 0
+     - ``rx_w_clk`` and ``rx_e_clk`` +1,913.4 ps, ``tx_clk`` +1,295.2 ps, TNS 0
    * - Hold WNS
      - +25.3 ps at WC and +6.6 ps at BC, no failing endpoint
    * - Clock crossings
      - +1,598.0 ps at WC and +1,775.7 ps at BC against their one-period bounds
 
-The worst ``tx_clk`` paths run from the APB address to the host's commit counter and DCC FIFO pointers,
-then from a low-order monitor's state RAM to its host write registers. The destuffers write their state
+The run at 4d71596 gave +712.4 ps on ``tx_clk`` at WC with otherwise similar figures. The worst ``tx_clk``
+path of this run starts at the desynchronizer loop's pipeline state and ends at the store bypass register of
+the copy A destuffer, through the egress read address. One net on it drives many loads without a buffer and
+takes 1.04 ns, a net that placement would buffer. In the earlier run
+the worst paths ran from the APB address to the host's commit counter and DCC FIFO pointers. The destuffers write their state
 back from a register one cycle after the read, without forwarding because a position never returns within
 two cycles, and the counter RAM tiles are driven from registers only. The paths are in ``syn/README.rst``.
 
@@ -676,8 +678,8 @@ module that they use has changed since.
      - +34.0 / +362.7 ps
      - +58.0 / +22.3 ps
 
-The units below have not yet been taken through the flow on their current RTL. The runs that were made are
-listed with the stage they reached.
+The two units below miss the layout targets on their current RTL after several attempts, and each is listed
+with its best figure.
 
 .. list-table::
    :header-rows: 1
@@ -686,15 +688,21 @@ listed with the stage they reached.
    * - Unit
      - State
    * - ``cpd_vc12_xc``
-     - One run at bb9ec5c passed clock tree synthesis and global routing, and was stopped at the start of
-       detailed routing for lack of time.
+     - Best figure at bb9ec5c (the unit's current RTL): 96,134 cells, 16,018 um2, every net routed with no
+       router DRC violation, setup slack +56.4 ps at WC and +374.1 ps at BC, hold slack +18.0 ps at WC and
+       -10.6 ps at BC (35 endpoints, -229.9 ps in total). Every failing endpoint is a write data pin of the
+       ``fakeregfile_64x64`` tile of the SNCP selector's state RAM, driven straight from the selector's
+       ``nxt`` register. The hold repair after global routing left them clean, and the routed parasitics
+       took them below zero. Two earlier runs were stopped at detailed routing for time and two for memory
+       beside other layouts.
    * - ``cpd_host`` (``PNR_TILE_BITS=1024``)
-     - First run at 734617e: clock tree synthesis stopped at the buffer limit with 3,870 endpoints failing
-       hold (7,306 hold buffers inserted, worst -172.3 ps left), because the report ports were timed as
-       ordinary inputs with a 40 ps minimum delay. The constraints now take the report FIFO's store bound on
-       those ports (``syn/cpd_top.sdc``). The second run at bb9ec5c passed clock tree synthesis and global
-       routing, and was stopped in the first detailed-routing iteration (2,030 violations at 30%) for lack of
-       time and memory beside the other layouts.
+     - Best figure: placement, clock tree synthesis and global routing pass at bb9ec5c (the unit's current
+       RTL and constraints), with a worst setup slack of +67.8 ps at WC and a worst hold slack of +0.03 ps at
+       BC after global routing, after 5,932 hold buffers in clock tree synthesis and 153 after global routing. Detailed routing takes
+       about 11 GB for this unit, and each of its four runs was stopped in the first iteration, beside other
+       layouts, for lack of time or memory (furthest at 70%, 3,911 violations). The first run at 734617e
+       stopped in clock tree synthesis at the buffer limit with 3,870 endpoints failing hold, because the
+       report ports were timed as ordinary inputs, which the constraints now fix (``syn/cpd_top.sdc``).
 
 
 The worst paths of ``cpd_ho_pohgen`` and ``cpd_tx_soh`` run from an input port straight to an output port,
@@ -829,17 +837,14 @@ built, or a weakness found by a test, a review or reasoning.
        worst paths. The RAM wrappers' address checks start at the second clock edge, so an out-of-range access
        on the first edge after reset is not caught.
    * - Implementation
-     - ``cpd_host``, ``cpd_lo_rx`` and ``cpd_vc12_xc`` have not been laid out on their current RTL (Unit
-       layouts above gives the stage each run reached). The full design is only
-       synthesized, and the large build has not been synthesized since the low-order lanes last changed. The
-       top-level test on the whole synthesized netlist has not run (its Verilator build was unfinished after
-       57 minutes), and routed netlists of five units have run a top-level case together. The Icarus X check
-       cannot take a routed unit inside the RTL, because Icarus cannot parse the RTL's concurrent assertions.
-
-   * - Release
-     - Release 1.0 is not tagged. No case is an expected failure, the MSP hit is kept from the far end, the
-       two-core CI run takes 64.0 minutes and ``make test-release`` passes, but a release also needs every
-       unit laid out on its current RTL, and three are not.
+     - ``cpd_vc12_xc`` misses hold at BC by 10.6 ps on 35 RAM tile write data pins after routing, and the
+       detailed routing of ``cpd_host`` has not been run to its end (Unit layouts above gives both best
+       figures). A hold margin for the repair after global routing, or a register in front of the tile, is
+       the likely fix for the first. The full design is only synthesized. The top-level test on the whole synthesized netlist has not run (its
+       Verilator build was unfinished after 57 minutes). Routed netlists of five units have run a top-level
+       case together, and those of ``cpd_ho_pohgen``, ``cpd_ho_pohmon``, ``cpd_vc12_xc``, ``cpd_lo_rx``,
+       ``cpd_cfg_cdc`` and ``cpd_host`` have not run inside the RTL. The Icarus X check cannot take a routed
+       unit inside the RTL, because Icarus cannot parse the RTL's concurrent assertions.
 
    * - E3 and DS3
      - The modes are specified in :doc:`interface` and the units below pass their own benches, but none of

@@ -699,8 +699,8 @@ with its best figure.
      - Best figure: placement, clock tree synthesis and global routing pass at bb9ec5c (the unit's current
        RTL and constraints), with a worst setup slack of +67.8 ps at WC and a worst hold slack of +0.03 ps at
        BC after global routing, after 5,932 hold buffers in clock tree synthesis and 153 after global routing. Detailed routing takes
-       about 11 GB for this unit, and each of its four runs was stopped in the first iteration, beside other
-       layouts, for lack of time or memory (furthest at 70%, 3,911 violations). The first run at 734617e
+       about 11 GB for this unit, and each of its five runs was stopped in the first iteration, beside other
+       layouts, for lack of time or memory (furthest at 80% of it, 5,443 violations). The first run at 734617e
        stopped in clock tree synthesis at the buffer limit with 3,870 endpoints failing hold, because the
        report ports were timed as ordinary inputs, which the constraints now fix (``syn/cpd_top.sdc``).
 

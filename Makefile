@@ -9,7 +9,7 @@ export TMPDIR := /tmp
 all: lint elab test
 
 # E3 and DS3 units with their own benches, not yet instantiated in cpd_top
-VC3_UNITS := cpd_group_time cpd_mapper_group cpd_mapper_c3 cpd_lo_tu3 cpd_lo_vc3_mon cpd_desync_c3 cpd_desync_group
+VC3_UNITS := cpd_mapper_group cpd_mapper_c3 cpd_lo_tu3 cpd_lo_vc3_mon cpd_desync_c3 cpd_desync_group
 
 lint: lint-verilator lint-slang
 

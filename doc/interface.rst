@@ -849,8 +849,27 @@ like ``TBL_VC12_XC``. Reads return the shadow bank, and writes wait while a comm
 and ``TBL_VC12_XC`` take a commit in the same frame, each reader at the frame start of its own stream, and if
 a write to any of them is still being applied at a frame start, all three wait for the next one. The add VC-4s
 take a commit from the transmit frame that starts at the flip, the drop copies from their first byte of that
-frame, and the bus as given in Tributary groups. The table numbers and index and bit layouts of the tables in
-this section, and the numbers of its counters, event bits and configuration fields, are not yet assigned.
+frame, and the bus as given in Tributary groups. The table numbers of this section are given in :doc:`units/host`.
+``TBL_GROUP`` is indexed by g and ``TBL_TUG3`` by t, and an index at or above 3 x N is refused.
+
+.. list-table:: ``TBL_GROUP`` word
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 1:0
+     - Mode
+   * - 15:8
+     - Add address
+   * - 23:16
+     - Copy A drop address
+   * - 31:24
+     - Copy B drop address
+
+Each address byte holds the enable in bit 7, the VC-4 slot in bits 5:2 and k in bits 1:0, and its bit 6 is
+reserved. ``TBL_TUG3`` holds the add structure in bit 0, the copy A structure in bit 1 and the copy B
+structure in bit 2, each 1 for ``TUG3_TU3``. A write with a reserved bit set is refused, as one with a field
+out of range is.
 
 .. list-table:: Group table, one entry per group g
    :header-rows: 1
@@ -887,7 +906,7 @@ this section, and the numbers of its counters, event bits and configuration fiel
      - The same
      - ``TUG3_TUG2``
 
-The configuration field ``vc3.j1_len64`` selects 64-byte VC-3 traces, for sending and for the monitors of both
+The configuration field ``vc3.j1_len64`` (bit 0 of the ``VC3`` register at 0x01F4) selects 64-byte VC-3 traces, for sending and for the monitors of both
 lanes, and resets to 0.
 
 An enabled address word of ``TBL_VC12_XC`` is an E1 reference to the TUG-3 that holds its position, on the add
@@ -945,17 +964,40 @@ Status, traces and counters
 copy reads as zero. The TU-12 positions of a TU-3-structured TUG-3 read as zero in ``TBL_LO_STS_A`` and
 ``TBL_LO_STS_B`` and raise no lane change event.
 
+The index of ``TBL_VC3_STS`` is lane x 2^15 + 2t + word. Words 0 and 1 are laid out as follows.
+
 .. list-table:: ``TBL_VC3_STS``
    :header-rows: 1
 
    * - Word
-     - Fields
+     - Bits
+     - Field
    * - 0
-     - TU-3 AIS (slot AIS and squelch included, the hit excluded), TU-3 LOP, UNEQ, TIM, PLM, B3 excessive,
-       B3 degraded, RDI received, accepted C2 (8 bits), MSP hit on the carrying slot, interpreter state
-       (NORM, AIS, LOP) and active pointer (10 bits)
+     - 0
+     - TU-3 AIS (slot AIS and squelch included, the hit excluded)
+   * - 0
+     - 1 to 7
+     - TU-3 LOP, UNEQ, TIM, PLM, B3 excessive, B3 degraded, RDI received
+   * - 0
+     - 15:8
+     - Accepted C2
+   * - 0
+     - 16
+     - MSP hit on the carrying slot
+   * - 0
+     - 19:18
+     - Interpreter state (0 NORM, 1 AIS, 2 LOP)
+   * - 0
+     - 29:20
+     - Active pointer
    * - 1
-     - B3 error count and received REI count, 16 bits each, wrapping and never cleared
+     - 15:0
+     - B3 error count, wrapping and never cleared
+   * - 1
+     - 31:16
+     - Received REI count, wrapping and never cleared
+
+A write and an index whose TUG-3 is at or above 3 x N are refused.
 
 A change of the host view of any TU-3 of a lane pulses that lane's VC-3 status change event, one global event
 bit per lane. The hit does not raise it.
@@ -967,14 +1009,18 @@ bit per lane. The hit does not raise it.
      - Index
      - Contents
    * - ``TBL_VC3_J1_TX``
-     - Group, byte 0 to 63
+     - 64g + byte
      - Transmit trace, two banks, reset 0x00
    * - ``TBL_VC3_J1_EXP``
-     - Lane, TUG-3, byte 0 to 63
+     - lane x 2^15 + 64t + byte
      - Expected trace, two banks, reset 0x00
    * - ``TBL_VC3_J1_RX``
-     - Lane, TUG-3, byte 0 to 63
+     - lane x 2^15 + 64t + byte
      - Accepted trace, read only, with the accepted and 64-byte flags, as ``TBL_J1_RX``
+
+Each trace byte is in bits 7:0 of the word. ``TBL_VC3_J1_RX`` adds the accepted flag in bit 8 and the
+64-byte flag in bit 9. An index whose group or TUG-3 is at or above 3 x N is refused, as is a write to
+``TBL_VC3_J1_RX``.
 
 A read of byte 0 of ``TBL_VC3_J1_RX`` fixes the trace that later reads of bytes 1 to 63 of the same TU-3
 return, until byte 0 of any TU-3 is read again, as for ``TBL_J1_RX``.

@@ -8,6 +8,7 @@ rtl/common/fakeregfile_128x64.sv
 rtl/common/fakeregfile_64x64.sv
 rtl/common/cpd_async_fifo.sv
 rtl/common/cpd_gray_sync.sv
+rtl/common/cpd_group_time.sv
 rtl/common/cpd_pipe.sv
 rtl/common/cpd_ram_1r1w.sv
 rtl/common/cpd_ram_1r1w_2clk.sv

@@ -37,6 +37,7 @@ package cpd_pkg;
   localparam int unsigned REG_ADDR_W = 16;
   localparam int unsigned REG_DATA_W = 32;
   localparam int unsigned TBL_INDEX_W = 16;
+  localparam int unsigned TBL_W = 5;
 
   // tributary time base, in sixteenths of an E1 unit interval
   localparam int unsigned TTB_MOD = 1215;
@@ -486,7 +487,7 @@ package cpd_pkg;
   typedef struct packed {
     logic                   valid;
     logic                   write;
-    logic [3:0]             tbl;
+    logic [TBL_W-1:0]       tbl;
     logic [TBL_INDEX_W-1:0] index;
     logic [REG_DATA_W-1:0]  wdata;
   } cpd_reg_req_t;
@@ -498,20 +499,26 @@ package cpd_pkg;
   } cpd_reg_rsp_t;
 
   // table numbers on the indirect access port
-  typedef enum logic [3:0] {
-    TBL_VC12_XC   = 4'd0,
-    TBL_SNCP_CMD  = 4'd1,
-    TBL_J2_TX     = 4'd2,
-    TBL_J2_EXP    = 4'd3,
-    TBL_LO_STS_A  = 4'd4,
-    TBL_LO_STS_B  = 4'd5,
-    TBL_J1_TX     = 4'd6,
-    TBL_J1_EXP    = 4'd7,
-    TBL_J1_RX     = 4'd8,
-    TBL_DESYNC    = 4'd10,
-    TBL_MAPPER    = 4'd11,
-    TBL_COUNTERS  = 4'd12,
-    TBL_HO_STS    = 4'd13
+  typedef enum logic [TBL_W-1:0] {
+    TBL_VC12_XC    = 5'd0,
+    TBL_SNCP_CMD   = 5'd1,
+    TBL_J2_TX      = 5'd2,
+    TBL_J2_EXP     = 5'd3,
+    TBL_LO_STS_A   = 5'd4,
+    TBL_LO_STS_B   = 5'd5,
+    TBL_J1_TX      = 5'd6,
+    TBL_J1_EXP     = 5'd7,
+    TBL_J1_RX      = 5'd8,
+    TBL_GROUP      = 5'd9,
+    TBL_DESYNC     = 5'd10,
+    TBL_MAPPER     = 5'd11,
+    TBL_COUNTERS   = 5'd12,
+    TBL_HO_STS     = 5'd13,
+    TBL_TUG3       = 5'd14,
+    TBL_VC3_STS    = 5'd15,
+    TBL_VC3_J1_TX  = 5'd16,
+    TBL_VC3_J1_EXP = 5'd17,
+    TBL_VC3_J1_RX  = 5'd18
   } cpd_tbl_e;
 
   // framer settings
@@ -618,6 +625,11 @@ package cpd_pkg;
     logic [7:0] loss_visits;
   } cpd_cfg_mapper_t;
 
+  // VC-3 trace settings
+  typedef struct packed {
+    logic j1_len64;
+  } cpd_cfg_vc3_t;
+
   // the one configuration struct, shadow and active copies live in the host unit
   typedef struct packed {
     cpd_cfg_framer_t          framer;
@@ -633,6 +645,7 @@ package cpd_pkg;
     cpd_cfg_sncp_t            sncp;
     cpd_cfg_desync_t          desync;
     cpd_cfg_mapper_t          mapper;
+    cpd_cfg_vc3_t             vc3;
   } cpd_cfg_t;
 
   function automatic cpd_cfg_t cfg_reset_value();
@@ -759,6 +772,58 @@ package cpd_pkg;
     logic  sel_b;
     logic  squelch;
   } cpd_group_sel_t;
+
+  // group and TUG-3 tables, active bank as the VC-12 cross-connect holds it
+  typedef struct packed {
+    logic       en;
+    slot_t      slot;
+    logic [1:0] k;
+  } cpd_grp_addr_t;
+
+  typedef struct packed {
+    cpd_trib_mode_e mode;
+    cpd_grp_addr_t  add;
+    cpd_grp_addr_t  a;
+    cpd_grp_addr_t  b;
+  } cpd_grp_entry_t;
+
+  typedef struct packed {
+    cpd_tug3_struct_e add;
+    cpd_tug3_struct_e a;
+    cpd_tug3_struct_e b;
+  } cpd_tug3_entry_t;
+
+  typedef struct packed {
+    cpd_grp_entry_t [TRIB_GROUPS-1:0] grp;
+    cpd_tug3_entry_t [TUG3S-1:0]      tug3;
+  } cpd_grp_tbl_t;
+
+  // VC-3 path defects of one lane and TUG-3, levels for the group SNCP selector and the add G1
+  typedef struct packed {
+    logic ais;
+    logic lop;
+    logic uneq;
+    logic plm;
+    logic tim;
+    logic exc;
+    logic deg;
+    logic rdi_tx;
+  } cpd_vc3_def_t;
+
+  // VC-3 counts of one lane and TUG-3 for one frame of the drop copy stream
+  typedef struct packed {
+    logic [3:0] b3_err;
+    logic [3:0] rei;
+    logic       inc;
+    logic       dec;
+    logic       ndf;
+  } cpd_vc3_cnt_t;
+
+  // group SNCP selection, held for a whole pass of the group
+  typedef struct packed {
+    logic sel_b;
+    logic squelch;
+  } cpd_grp_sncp_t;
 
   // group NCO and loop
   localparam int unsigned GROUP_FRAC = 24;

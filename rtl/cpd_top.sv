@@ -29,6 +29,8 @@ module cpd_top
   output logic [7:0]            trib_out_data,
   output logic [STAMP_W-1:0]    trib_out_stamp,
   output logic [TTB_W-1:0]      trib_time,
+  output logic [TTB_W-1:0]      trib_time_e3,
+  output logic [TTB_W-1:0]      trib_time_ds3,
 
   // received DCC
   output logic                  dccr_w_valid,
@@ -373,6 +375,17 @@ module cpd_top
     .q_o  (tm_xc)
   );
 
+  // group time bases, aligned with tm
+  ttb_t gtb_e3;
+  ttb_t gtb_ds3;
+
+  cpd_group_time u_group_time (
+    .clk      (tx_clk),
+    .rst_n    (tx_rst_sync_n),
+    .gtb_e3_o (gtb_e3),
+    .gtb_ds3_o(gtb_ds3)
+  );
+
   // add path
   cpd_mapper u_mapper (
     .clk           (tx_clk),
@@ -562,6 +575,8 @@ module cpd_top
   );
 
   assign trib_time = tm.ttb;
+  assign trib_time_e3 = gtb_e3;
+  assign trib_time_ds3 = gtb_ds3;
 
   // alarm sources
   always_comb begin

@@ -1,4 +1,3 @@
-rtl/common/cpd_group_time.sv
 rtl/mapper/cpd_mapper_group.sv
 rtl/mapper/cpd_mapper_c3_poh.sv
 rtl/mapper/cpd_mapper_c3.sv

@@ -21,7 +21,7 @@
 
 /* indirect table access */
 #define CPD_TBL_CTRL               0x0020u
-#define CPD_TBL_CTRL_TABLE(t)      ((uint32_t)(t) & 0xFu)
+#define CPD_TBL_CTRL_TABLE(t)      ((uint32_t)(t) & 0x1Fu)
 #define CPD_TBL_CTRL_WRITE         (1u << 8)
 #define CPD_TBL_CTRL_GO            (1u << 16)
 #define CPD_TBL_CTRL_BUSY          (1u << 17)

@@ -63,7 +63,7 @@ Register map
    * - 0x0020
      - ``TBL_CTRL``
      - RW
-     - Table number (bits 3:0), write (bit 8), go (bit 16, write only). Reads busy (bit 17), error (bit 18)
+     - Table number (bits 4:0), write (bit 8), go (bit 16, write only). Reads busy (bit 17), error (bit 18)
        and done (bit 19)
    * - 0x0024
      - ``TBL_INDEX``

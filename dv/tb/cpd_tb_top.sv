@@ -59,6 +59,8 @@ module cpd_tb_top
   logic [7:0] trib_out_data;
   logic [STAMP_W-1:0] trib_out_stamp;
   logic [TTB_W-1:0] trib_time;
+  logic [TTB_W-1:0] trib_time_e3;
+  logic [TTB_W-1:0] trib_time_ds3;
   logic [3:0] dcc_valid;
   logic [3:0][7:0] dcc_data;
   logic [3:0] dcc_ready = 4'hF;
@@ -392,6 +394,8 @@ module cpd_tb_top
       .trib_out_data (trib_out_data),
       .trib_out_stamp(trib_out_stamp),
       .trib_time     (trib_time),
+      .trib_time_e3  (trib_time_e3),
+      .trib_time_ds3 (trib_time_ds3),
       .dccr_w_valid  (dcc_valid[0]),
       .dccr_w_data   (dcc_data[0]),
       .dccr_w_ready  (dcc_ready[0]),

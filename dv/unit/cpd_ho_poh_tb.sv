@@ -16,7 +16,7 @@ module cpd_ho_poh_tb
     output logic                    commit_busy,
     input  logic                    req_valid,
     input  logic                    req_write,
-    input  logic        [      3:0] req_tbl,
+    input  logic        [TBL_W-1:0] req_tbl,
     input  logic        [     15:0] req_index,
     input  logic        [     31:0] req_wdata,
     output logic                    rsp_ready,

@@ -1,6 +1,8 @@
 module cpd_group_time
   import cpd_pkg::*;
-(
+#(
+    parameter int unsigned LEAD = 0
+) (
     input  logic clk,
     input  logic rst_n,
     output ttb_t gtb_e3_o,
@@ -15,6 +17,14 @@ module cpd_group_time
   localparam ttb_t DS3_WHOLE = TTB_W'(GTB_STEP_DS3 / GTB_MOD);
   localparam logic [ACC_W-1:0] DS3_REST = ACC_W'(GTB_STEP_DS3 % GTB_MOD);
   localparam logic [ACC_W:0] MOD = (ACC_W + 1)'(GTB_MOD);
+
+  // a time base that runs LEAD cycles ahead leaves reset at the value of cycle LEAD
+  localparam longint unsigned E3_LEAD = longint'(GTB_STEP_E3) * longint'(LEAD);
+  localparam longint unsigned DS3_LEAD = longint'(GTB_STEP_DS3) * longint'(LEAD);
+  localparam ttb_t E3_START = TTB_W'(E3_LEAD / GTB_MOD);
+  localparam logic [ACC_W-1:0] E3_ACC_START = ACC_W'(E3_LEAD % GTB_MOD);
+  localparam ttb_t DS3_START = TTB_W'(DS3_LEAD / GTB_MOD);
+  localparam logic [ACC_W-1:0] DS3_ACC_START = ACC_W'(DS3_LEAD % GTB_MOD);
 
   ttb_t             e3_q;
   ttb_t             ds3_q;
@@ -32,10 +42,10 @@ module cpd_group_time
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      e3_q      <= '0;
-      ds3_q     <= '0;
-      e3_acc_q  <= '0;
-      ds3_acc_q <= '0;
+      e3_q      <= E3_START;
+      ds3_q     <= DS3_START;
+      e3_acc_q  <= E3_ACC_START;
+      ds3_acc_q <= DS3_ACC_START;
     end else begin
       e3_q      <= e3_q + E3_WHOLE + TTB_W'(e3_carry);
       ds3_q     <= ds3_q + DS3_WHOLE + TTB_W'(ds3_carry);

@@ -66,7 +66,7 @@ module cpd_host
     logic [PORT_W-1:0] port;
   } route_t;
 
-  function automatic route_t tbl_route(logic [3:0] tbl, logic high_index);
+  function automatic route_t tbl_route(logic [TBL_W-1:0] tbl, logic high_index);
     route_t r;
     r = '{ok: 1'b1, local_cnt: 1'b0, local_j1: 1'b0, port: '0};
     case (tbl)
@@ -109,7 +109,7 @@ module cpd_host
   logic                           frame_end;
 
   // table access state
-  logic         [            3:0] tbl_num;
+  logic         [      TBL_W-1:0] tbl_num;
   logic                           tbl_write;
   logic         [TBL_INDEX_W-1:0] tbl_index;
   data_t                          tbl_wdata;
@@ -180,7 +180,7 @@ module cpd_host
       refuse = pwrite_i && pending;
     end else if (paddr_i == A_TBL_CTRL) begin
       hit = 1'b1;
-      rdata = {12'b0, tbl_done, tbl_error, tbl_busy, 1'b0, 7'b0, tbl_write, 4'b0, tbl_num};
+      rdata = {12'b0, tbl_done, tbl_error, tbl_busy, 1'b0, 7'b0, tbl_write, 3'b0, tbl_num};
       refuse = pwrite_i && tbl_busy;
     end else if (paddr_i == A_TBL_INDEX) begin
       hit = 1'b1;
@@ -302,7 +302,7 @@ module cpd_host
 
   // indirect table access
   assign tbl_go   = do_write && (paddr_i == A_TBL_CTRL) && pwdata_i[16];
-  assign go_route = tbl_route(pwdata_i[3:0], tbl_index[TBL_INDEX_W-1]);
+  assign go_route = tbl_route(pwdata_i[TBL_W-1:0], tbl_index[TBL_INDEX_W-1]);
   assign tbl_rsp  = tbl_local ? cnt_rsp : tbl_j1 ? j1_rsp : tbl_rsp_i[tbl_port];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -326,7 +326,7 @@ module cpd_host
         tbl_wdata <= pwdata_i;
       end
       if (do_write && paddr_i == A_TBL_CTRL) begin
-        tbl_num   <= pwdata_i[3:0];
+        tbl_num   <= pwdata_i[TBL_W-1:0];
         tbl_write <= pwdata_i[8];
       end
       if (tbl_go) begin

@@ -26,7 +26,7 @@ module cpd_lo_rx
   localparam int unsigned EXP_DEPTH = E1S * 16;
   localparam int unsigned EXP_W = $clog2(EXP_DEPTH);
   localparam int unsigned HOST_W = 64;
-  localparam logic [3:0] TBL_OWN_STS = (LANE == 0) ? TBL_LO_STS_A : TBL_LO_STS_B;
+  localparam logic [TBL_W-1:0] TBL_OWN_STS = (LANE == 0) ? TBL_LO_STS_A : TBL_LO_STS_B;
   localparam int unsigned HIT_FRAMES = 5;
   localparam int unsigned HIT_W = $clog2(HIT_FRAMES + 1);
   localparam int unsigned STS_AIS_BIT = 7;

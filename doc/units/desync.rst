@@ -671,20 +671,40 @@ Leak credits
 A credit is the mean delay that an adjustment gives the tributary's data bits, in units of 1/4096 UI and
 rounded to nearest. It is worked out in VC-4 byte times (1/19.44 MHz), and one byte time is 34,368/19,440 E3
 UI or 44,736/19,440 DS3 UI. TUG-3 columns are numbered from 0 (H1, H2, H3 and fixed stuff) to 85 as in
-the interface specification, and consecutive columns of one TUG-3 are three VC-4 byte times apart.
+the interface specification. Consecutive columns of one TUG-3 are three VC-4 byte times apart, and column 1
+of a row comes nine byte times after column 85 of the row before, unless the nine columns of section
+overhead lie between them.
+
+Where the section overhead falls depends on the pointer P of the carrying AU-4. With ``a = P mod 87``, it
+lies after TUG-3 column ``85 - a`` when a is 1 to 84, and between column 85 and column 1 of the next row when
+a is 0, 85 or 86. Pointers that are multiples of 87 (such as 522) start every VC-4 row in the first payload
+column of a frame row.
 
 A TU-3 adjustment moves every VC-3 byte to the next TUG-3 column, three byte times later, except the byte in
-column 85 of each row. That byte passes column 0 of the next row and the 12 VC-4 columns of section overhead,
-VC-4 path overhead and fixed stuff ahead of it, and so moves by 18 byte times. An AU-4 adjustment of the VC-4
-that carries the copy moves the whole TUG-3 by three byte times, except column 85, which passes the nine
-section overhead columns and moves by 12. The VC-3 column in TUG-3 column 85 is the crossing column
-``cx = (84 - (p mod 85)) mod 85``. For a TU-3 adjustment p is the lower of the pointers before and after it,
-and for an AU-4 adjustment it is the pointer in force. With D the nominal data bits per frame (4,296 for an
-E3, 5,592 for a DS3) and X those of the crossing column, the mean delay is ``3 + 15 X / D`` byte times for a
-TU-3 adjustment and ``3 + 9 X / D`` for an AU-4 adjustment. VC-3 column c holds C-3 column j = c - 1, and a
-justification bit counts at its nominal mean (one half for an E3, one third for a DS3).
+column 85, which moves to column 1 of the next row, nine byte times later. A byte whose move spans the
+section overhead moves nine byte times more. An AU-4 adjustment moves the whole VC-4 by three byte times,
+and the three VC-4 columns that it carries across the section overhead move by 12. These are the columns
+just ahead of the section overhead at the pointer Q that an AU-4 increment leaves or a decrement reaches,
+that is TUG-3 column ``85 - (Q mod 87)`` of each TUG-3. For ``Q mod 87`` = 85 or 86 they are TUG-3 column 0
+or the VC-4 path overhead and fixed stuff, which carry no VC-3 data.
 
-.. list-table:: Credit class of the crossing column
+The VC-3 column in TUG-3 column j (1 to 85) is ``(j - 1 - p) mod 85``. For a TU-3 adjustment p is the
+pointer that an increment leaves or a decrement reaches, which is 764 for an adjustment between 764 and 0,
+and for an AU-4 adjustment it is the TU-3 pointer in force. VC-3 column c holds C-3 column c - 1, and a
+justification bit counts at its nominal mean (one half for an E3, one third for a DS3). With D the nominal
+data bits per frame (4,296 for an E3, 5,592 for a DS3), the mean delay is ``3 + (6 X85 + 9 XS) / D`` byte
+times for a TU-3 adjustment and ``3 + 9 XQ / D`` for an AU-4 adjustment. X85 counts the data bits of the
+VC-3 column in TUG-3 column 85, XS those of the column after which the section overhead lies (XS = X85 when
+a is 0, 85 or 86), and XQ those of the column that the AU-4 adjustment carries across it.
+
+The destuffer does not know the AU-4 pointer, so the loop takes it to be a multiple of 87 before every
+adjustment. A TU-3 adjustment is then credited ``3 + 15 X85 / D`` byte times, an AU-4 increment
+``3 + 9 X85 / D``, and an AU-4 decrement, which carries the VC-4 path overhead and fixed stuff across the
+section overhead, exactly three byte times, the class 0 value. At any other AU-4 pointer a credit can be
+off by up to ``9 x 72 / D`` byte times, which is 0.27 UI at both rates, and the loop removes that remainder
+at its own bandwidth rather than through the leak.
+
+.. list-table:: Credit class of a VC-3 column
    :header-rows: 1
 
    * - Class
@@ -703,9 +723,9 @@ justification bit counts at its nominal mean (one half for an E3, one third for 
      - j = 82, X = 70.5 (six data bytes, three of 7 data bits and S2)
      - j = 57, X = 3 (nine S bits)
 
-The destuffer publishes two classes for each TUG-3. ``cls`` is the class of the last TU-3 adjustment, taken
-from the crossing column at the lower pointer, and ``acls`` is the class at the pointer in force, taken from
-the ``ptr`` field of every beat.
+The class is that of the VC-3 column in TUG-3 column 85. The destuffer publishes two classes for each TUG-3.
+``cls`` is the class of the last TU-3 adjustment, at the pointer that an increment leaves or a decrement
+reaches, and ``acls`` is the class at the pointer in force, taken from the ``ptr`` field of every beat.
 
 Rotation inputs
 ~~~~~~~~~~~~~~~
@@ -755,8 +775,8 @@ If ``ais`` = 1 after these steps the rotation is an AIS rotation: ``seen = adj_y
 ``acc = 0``, ``Pe = P_NOM``, and it continues at step 11 with the byte 0xFF. Otherwise it is a data rotation:
 
 5. Credit. ``d = (adj_y - seen) mod 256`` and ``a = (au_y - seen_au) mod 256``. The change is
-   ``-C_TU[cls_y]`` for d = 1, ``+C_TU[cls_y]`` for d = 255, 0 otherwise, plus ``-C_AU[acls_y]`` for a = 1,
-   ``+C_AU[acls_y]`` for a = 255, 0 otherwise. ``acc = sat(acc + change)``, then ``seen = adj_y`` and
+   ``-C_TU[cls_y]`` for d = 1, ``+C_TU[cls_y]`` for d = 255, 0 otherwise, plus ``-C_AU[acls_y]`` for a = 1
+   (an increment), ``+C_AU[0]`` for a = 255 (a decrement), 0 otherwise. ``acc = sat(acc + change)``, then ``seen = adj_y`` and
    ``seen_au = au_y``.
 6. Slip. ``avail = ((W_y >> 3) - I) mod 2^13``. If ``avail`` < 21 or ``avail`` > 96, the slip output pulses
    and a re-centre is asked for. If it is refused, the rotation becomes an AIS rotation as above.
@@ -820,7 +840,8 @@ engines can share the bus slot by slot. Neither the engine nor the C-3 destuffer
        defect of the selected copy
    * - ``au_adj_a_i``, ``au_adj_b_i``
      - in
-     - AU-4 adjustment count per VC-4 slot of each drop copy, modulo 256, plus one per increment
+     - AU-4 adjustment count per VC-4 slot of each drop copy, modulo 256, plus one per increment and minus
+       one per decrement
    * - ``pub_*``, ``store_*``
      - in, out
      - Published entry and store read of each lane's ``cpd_desync_c3``

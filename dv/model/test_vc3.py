@@ -10,7 +10,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from model import E1Source, match_stream, tpos, trace_frame  # noqa: E402
 from model.desync import DesyncConfig  # noqa: E402
-from model.sdh import VC4_BYTES, VC4_COLS, pointer_word  # noqa: E402
+from model.sdh import ADD_AU4_PTR, VC4_BYTES, VC4_COLS, pointer_word  # noqa: E402
 from model.stm import Tu12Placer, Vc4Source  # noqa: E402
 from model.vc12 import TU12_VC4_INDEX, Vc12Source  # noqa: E402
 from model.vc3 import (  # noqa: E402
@@ -22,7 +22,8 @@ from model.vc3_bus import (  # noqa: E402
     GroupBus, GroupEgress, GroupIngress, GroupSink, GroupTimeBase, _window_ptp, ingress_faults,
 )
 from model.vc3_loop import (  # noqa: E402
-    GROUP_RATES, C3DropChain, C3Published, GroupLoop, column_class, credit_class, crossing_column,
+    GROUP_RATES, C3DropChain, C3Published, GroupLoop, au4_column_class, au4_credit, column_class, credit_class,
+    crossing_column,
 )
 
 # per subframe, as G.707 counts them: information, control, opportunity, overhead and fixed stuff bits
@@ -612,62 +613,119 @@ def test_group_loop_credits_follow_the_c3_layout(name):
     assert column_class(rate, 84) == 0
 
 
-# an AU-4 decrement from the model's aligned AU-4 pointer moves the VC-4 POH and fixed stuff across the
-# section overhead, not TUG-3 column 85, so every VC-3 byte moves by exactly three byte times
-_AU4_DECREMENT = "AU-4 decrement: every VC-3 byte moves 3 byte times, a measured credit of {} against C_AU = {}"
-
-# across the pointer wrap the column that crosses is that of pointer 764, not of the lower pointer 0
-_TU3_WRAP = "TU-3 adjustment between 764 and 0: a measured credit of {} against C_TU = {} at the lower pointer"
-
-
-@pytest.mark.parametrize("name, event, pointer", [
-    ("E3", "inc", 85 + 1), ("E3", "dec", 85 + 3), ("E3", "inc", 300), ("DS3", "dec", 85 + 27),
-    ("DS3", "inc", 85 + 81), ("E3", "au_inc", 85 + 1), ("DS3", "au_inc", 85 + 81), ("E3", "au_dec", 300),
-    ("E3", "inc", 763), ("DS3", "dec", 1),
-    pytest.param("E3", "inc", 764, marks=pytest.mark.xfail(strict=True, reason=_TU3_WRAP.format(21724, 23544))),
-    pytest.param("DS3", "dec", 0, marks=pytest.mark.xfail(strict=True, reason=_TU3_WRAP.format(28278, 30098))),
-    pytest.param("E3", "au_dec", 85 + 1, marks=pytest.mark.xfail(strict=True, reason=_AU4_DECREMENT.format(
-        21724, 22793))),
-    pytest.param("DS3", "au_dec", 300, marks=pytest.mark.xfail(strict=True, reason=_AU4_DECREMENT.format(
-        28278, 29370))),
-])
-def test_group_loop_credits_are_the_mean_delay_on_the_line(name, event, pointer):
-    """Each credit against the delay that the model's own placers give the VC-3 bytes, weighted by data bits."""
+def _line_delay(name, event, pointer, au4_pointer, at=3):
+    """Mean delay in VC-4 byte times that one adjustment gives the data bits of a whole VC-3 after it, from the
+    model's own placers, and the set of byte moves."""
     mapping = MAPPINGS[name]
-    rate = GROUP_RATES[name]
-    at = 3
 
     def beats(schedule):
-        chain = C3DropChain(name, E1Source(3, 0), pointer=pointer)
+        chain = C3DropChain(name, E1Source(3, 0), pointer=pointer, au4_pointer=au4_pointer)
         chain.send(9, schedule)
         return chain.beats()
 
     if event.startswith("au_"):
         cycles, index = beats({at: lambda c: c.script_au4(event[3:])})
-        cls = column_class(rate, pointer)
-        credit = rate.credit_au[cls]
     else:
         cycles, index = beats({at: lambda c: c.script_tu3(event)})
-        after = (pointer + (1 if event == "inc" else -1)) % 765
-        cls = credit_class(rate, pointer, after)
-        credit = rate.credit_tu[cls]
     reference, reference_index = beats({})
     count = min(cycles.size, reference.size)
     assert np.array_equal(index[:count], reference_index[:count])
 
-    # one whole VC-3 after the adjustment
     first = np.nonzero((index == 0) & (cycles > (at + 2) * 2430))[0][0]
     window = slice(first, first + 765)
     bits = np.zeros((9, 85), dtype=object)
     bits[:, 1:] = _byte_bits(mapping)
     weight = bits.reshape(-1)[index[window]]
     delay = (cycles[window] - reference[window]).astype(object)
-    mean = Fraction(sum(weight * delay)) / sum(weight)
     assert sum(weight) == NOMINAL_BITS[name]
+    mean = Fraction(sum(weight * delay)) / sum(weight)
     assert (mean > 0) == event.endswith("inc")
-    assert round(4096 * abs(mean) * Fraction(NOMINAL_BITS[name], 2430)) == credit
-    moves = set(np.unique(np.abs(cycles[window] - reference[window])).tolist())
-    assert moves <= ({3, 12} if event.startswith("au_") else {3, 18})
+    return abs(mean), set(np.unique(np.abs(cycles[window] - reference[window])).tolist())
+
+
+def _credit_units(name, delay):
+    return round(4096 * delay * Fraction(NOMINAL_BITS[name], 2430))
+
+
+def _low_pointer(event, pointer, offsets):
+    """The pointer that an increment leaves or a decrement reaches."""
+    return pointer if event.endswith("inc") else (pointer - 1) % offsets
+
+
+@pytest.mark.parametrize("name, event, pointer", [
+    ("E3", "inc", 85 + 1), ("E3", "dec", 85 + 3), ("E3", "inc", 300), ("DS3", "dec", 85 + 27),
+    ("DS3", "inc", 85 + 81), ("E3", "au_inc", 85 + 1), ("DS3", "au_inc", 85 + 81), ("E3", "au_dec", 300),
+    ("E3", "inc", 763), ("DS3", "dec", 1), ("E3", "inc", 764), ("DS3", "dec", 0), ("E3", "au_dec", 85 + 1),
+    ("DS3", "au_dec", 300), ("DS3", "au_inc", 764), ("E3", "au_dec", 0),
+])
+def test_group_loop_credits_are_the_mean_delay_on_the_line(name, event, pointer):
+    """Each credit that the loop applies against the delay that the model's own placers give the VC-3 bytes."""
+    rate = GROUP_RATES[name]
+    delay, moves = _line_delay(name, event, pointer, ADD_AU4_PTR)
+    if event.startswith("au_"):
+        step = 1 if event == "au_inc" else -1
+        credit = au4_credit(rate, step, column_class(rate, pointer))
+        assert moves <= {3, 12}
+    else:
+        after = (pointer + (1 if event == "inc" else -1)) % 765
+        credit = rate.credit_tu[credit_class(rate, pointer, after)]
+        assert moves <= {3, 18}
+    assert _credit_units(name, delay) == credit
+
+
+def _exact_credit(name, event, pointer, au4_pointer):
+    """Mean delay of the general rule, with the section overhead after TUG-3 column 85 - (P mod 87)."""
+    data = [0] + _column_bits(MAPPINGS[name])
+    nominal = NOMINAL_BITS[name]
+    if not event.startswith("au_"):
+        pointer = _low_pointer(event, pointer, 765)
+
+    def bits(column):
+        return data[(column - 1 - pointer) % 85] if 1 <= column <= 85 else 0
+
+    if event.startswith("au_"):
+        phase = _low_pointer(event, au4_pointer, 783) % 87
+        return 3 + Fraction(9) * bits(85 - phase) / nominal
+    phase = au4_pointer % 87
+    crossing = 85 - phase if 1 <= phase <= 84 else 85
+    return 3 + (Fraction(6) * bits(85) + Fraction(9) * bits(crossing)) / nominal
+
+
+_AU4_PHASE = ("the loop takes the carrying AU-4 pointer as a multiple of 87, and at AU-4 pointer {} the section "
+              "overhead moves another TUG-3 column")
+_OTHER_AU4 = [("E3", "inc", 85 + 1, 523), ("DS3", "dec", 300, 561), ("E3", "au_inc", 85 + 1, 523),
+              ("DS3", "au_dec", 85 + 81, 520), ("DS3", "au_inc", 85 + 81, 782)]
+
+
+@pytest.mark.parametrize("name, event, pointer, au4_pointer", _OTHER_AU4 + [
+    ("E3", "au_dec", 40, 0), ("E3", "inc", 764, ADD_AU4_PTR), ("DS3", "au_dec", 300, ADD_AU4_PTR), ("E3", "dec", 0, 521),
+    ("DS3", "inc", 85 + 81, 520),
+])
+def test_leak_credit_rule_at_any_au4_pointer(name, event, pointer, au4_pointer):
+    """The general rule of the credits against the model's placers, with the carrying AU-4 at other pointers."""
+    delay, moves = _line_delay(name, event, pointer, au4_pointer)
+    assert delay == _exact_credit(name, event, pointer, au4_pointer)
+    assert moves <= ({3, 12} if event.startswith("au_") else {3, 9, 12, 18})
+    if event.startswith("au_"):
+        rate = GROUP_RATES[name]
+        cls = au4_column_class(rate, pointer, _low_pointer(event, au4_pointer, 783))
+        assert _credit_units(name, delay) == rate.credit_au[cls]
+
+
+@pytest.mark.parametrize("name, event, pointer, au4_pointer", [
+    pytest.param(*case, marks=pytest.mark.xfail(strict=True, reason=_AU4_PHASE.format(case[3])))
+    for case in _OTHER_AU4
+] + [("E3", "au_dec", 40, 0), ("DS3", "au_inc", 300, 696)])
+def test_group_loop_credits_at_other_au4_pointers(name, event, pointer, au4_pointer):
+    """The loop's credit against the line delay when the carrying AU-4 pointer is not a multiple of 87."""
+    rate = GROUP_RATES[name]
+    delay, _ = _line_delay(name, event, pointer, au4_pointer)
+    if event.startswith("au_"):
+        credit = au4_credit(rate, 1 if event == "au_inc" else -1, column_class(rate, pointer))
+    else:
+        after = (pointer + (1 if event == "inc" else -1)) % 765
+        credit = rate.credit_tu[credit_class(rate, pointer, after)]
+    assert _credit_units(name, delay) == credit
 
 
 def _delivered(chain, source):
@@ -741,13 +799,15 @@ def _adjustment(name, event, pointer, frames=190, at=110):
 
 @pytest.mark.parametrize("name, event, pointer, cls", [
     ("E3", "inc", 85 + 1, 3), ("E3", "dec", 85 + 3, 2), ("DS3", "inc", 85 + 81, 2), ("DS3", "dec", 85 + 27, 3),
-    ("E3", "au_inc", 300, 0), ("DS3", "au_dec", 300, 1), ("E3", "au_inc", 85 + 1, 3),
+    ("E3", "au_inc", 300, 0), ("DS3", "au_dec", 300, 0), ("E3", "au_inc", 85 + 1, 3),
 ])
 def test_group_loop_absorbs_one_adjustment(name, event, pointer, cls):
     rate = GROUP_RATES[name]
     step, absorbed, shift, chain = _adjustment(name, event, pointer)
     if event.startswith("au_"):
-        assert column_class(rate, pointer) == cls
+        direction = 1 if event == "au_inc" else -1
+        assert au4_column_class(rate, pointer, _low_pointer(event, ADD_AU4_PTR, 783)) == cls
+        assert au4_credit(rate, direction, column_class(rate, pointer)) == rate.credit_au[cls]
         credit = rate.credit_au[cls] / 4096
     else:
         after = pointer + (1 if event == "inc" else -1)

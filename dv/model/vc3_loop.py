@@ -19,6 +19,7 @@ KP_BASE = 10
 KI_BASE = 19
 STORE_BYTES = 128
 SINCE_MAX = 127
+AU4_ROW_UNITS = 87
 
 
 @dataclass(frozen=True)
@@ -48,8 +49,7 @@ def crossing_column(pointer):
     return (C3_COLS - pointer % VC3_COLS) % VC3_COLS
 
 
-def column_class(rate, pointer):
-    column = crossing_column(pointer)
+def vc3_column_class(rate, column):
     if column == 0:
         return 0
     j = column - 1
@@ -58,8 +58,32 @@ def column_class(rate, pointer):
     return 0 if j in rate.empty else 1
 
 
+def column_class(rate, pointer):
+    return vc3_column_class(rate, crossing_column(pointer))
+
+
 def credit_class(rate, before, after):
-    return column_class(rate, min(before, after))
+    """Class of a TU-3 adjustment, from the pointer that an increment leaves or a decrement reaches."""
+    return column_class(rate, before if (before + 1) % TU3_OFFSETS == after else after)
+
+
+def au4_column_class(rate, pointer, au4_pointer):
+    """Class of the VC-3 column that an AU-4 adjustment moves across the section overhead.
+
+    au4_pointer is the AU-4 pointer that an increment leaves or a decrement reaches, and pointer the TU-3
+    pointer in force.
+    """
+    phase = au4_pointer % AU4_ROW_UNITS
+    if phase >= TUG3_COLS - 1:
+        return 0
+    column = TUG3_COLS - 1 - phase
+    return vc3_column_class(rate, (column - 1 - pointer) % VC3_COLS)
+
+
+def au4_credit(rate, step, acls):
+    """Credit of an AU-4 adjustment (step +1 or -1) as the loop applies it, for a carrying AU-4 pointer that is
+    a multiple of 87 before the adjustment."""
+    return rate.credit_au[acls] if step > 0 else rate.credit_au[0]
 
 
 @dataclass
@@ -161,7 +185,7 @@ class GroupLoop:
             d = (pub.adj - s.seen) & 0xFF
             a = (au - s.seen_au) & 0xFF
             change = {1: -rate.credit_tu[pub.cls], 255: rate.credit_tu[pub.cls]}.get(d, 0)
-            change += {1: -rate.credit_au[pub.acls], 255: rate.credit_au[pub.acls]}.get(a, 0)
+            change += {1: -au4_credit(rate, 1, pub.acls), 255: au4_credit(rate, -1, pub.acls)}.get(a, 0)
             s.acc = sat_acc(s.acc + change)
             s.seen = pub.adj
             s.seen_au = au
@@ -278,7 +302,8 @@ class C3DropChain:
     LATENCY = 13
     PUBLISH_DELAY = 2
 
-    def __init__(self, name, source, pointer=TU3_ALIGNED_PTR, k=0, group=0, cfg=None, slot_origin=0):
+    def __init__(self, name, source, pointer=TU3_ALIGNED_PTR, k=0, group=0, cfg=None, slot_origin=0,
+                 au4_pointer=ADD_AU4_PTR):
         self.name = name
         self.mode = 1 if name == "E3" else 2
         self.mapping = MAPPINGS[name]
@@ -292,8 +317,8 @@ class C3DropChain:
 
         self.data_tu3 = Tu3Placer(Vc3Source(C3Builder(self.mapping, source)), pointer)
         self.index_tu3 = _IndexTu3(pointer)
-        self.data_au4 = Au4Placer(MixedVc4Source([None] * 63, {k: self.data_tu3}), ADD_AU4_PTR)
-        self.index_au4 = Au4Placer(_IndexVc4(self.index_tu3, k), ADD_AU4_PTR)
+        self.data_au4 = Au4Placer(MixedVc4Source([None] * 63, {k: self.data_tu3}), au4_pointer)
+        self.index_au4 = Au4Placer(_IndexVc4(self.index_tu3, k), au4_pointer)
         self.au_events = []
 
         self.cycles = []

@@ -91,7 +91,7 @@ module cpd_desync_c3
     return BYTE_I;
   endfunction
 
-  // credit class of the VC-3 column that crosses TUG-3 column 1 in an adjustment
+  // credit class of a VC-3 column, as it stands in TUG-3 column 85
   function automatic logic [1:0] credit_class(input cpd_trib_mode_e mode,
                                               input int unsigned column);
     byte_kind_e kind;

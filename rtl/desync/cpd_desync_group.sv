@@ -274,7 +274,9 @@ module cpd_desync_group
     if (d_tu_w == 8'd1) change_w = change_w - tu_credit(r1.mode, cls1);
     if (d_tu_w == 8'hFF) change_w = change_w + tu_credit(r1.mode, cls1);
     if (d_au_w == 8'd1) change_w = change_w - au_credit(r1.mode, acls1);
-    if (d_au_w == 8'hFF) change_w = change_w + au_credit(r1.mode, acls1);
+    // a decrement from an AU-4 pointer that is a multiple of 87 carries the VC-4 POH across the section
+    // overhead, not TUG-3 column 85, so it takes the class 0 credit
+    if (d_au_w == 8'hFF) change_w = change_w + au_credit(r1.mode, 2'd0);
 
     if (squelch1) begin
       r2_w.st.ais  = 1'b1;

@@ -950,6 +950,11 @@ the first visit, no due byte held back). Acquisition ends near frame 123, so jit
    * - ``test_desync_c3_shared_store``
      - N = 1, 6 frames
      - Two DS3 groups dropping one TUG-3, beside an E3 group, each bit-exact and by the egress rule.
+   * - ``test_desync_c3_credits_against_the_model``
+     - N = 1, 40 frames
+     - An E3 TU-3 increment from 764 to 0, a DS3 decrement from 0 to 764 and an AU-4 decrement of the VC-4
+       that carries them and a third group. The beats come from the model's drop chains
+       (``dv/model/vc3_loop.py``), and every byte and stamp must equal the model's.
 
 .. list-table:: Measured on the small build
    :header-rows: 1

@@ -439,13 +439,13 @@ class C3DropChain:
         """Cycle and VC-3 byte index of every beat so far."""
         return np.concatenate(self.cycles), np.concatenate(self.tags) % 10000 - 1000
 
-    def run(self, frames, schedule=None):
-        """Runs the line for frames, then the loop."""
+    def run(self, frames, schedule=None, start=0):
+        """Runs the line for frames, then the loop from the first pass presented at cycle start or later."""
         self.send(frames, schedule)
         self._destuff()
 
         # passes whose published entries are complete
-        head = self.bus.pass_start(self.group, self.LATENCY)
+        head = self.bus.pass_start(self.group, self.LATENCY + start)
         for first in range(head, int(self.beat_cycles[-1]) - self.FRAME, self.bus.rotation):
             presented = first - self.LATENCY
             pub, au = self._published(presented)

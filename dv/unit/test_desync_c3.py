@@ -16,6 +16,9 @@ from cocotb.triggers import RisingEdge
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
 
 import cpd_sim  # noqa: E402
+from model import E1Source  # noqa: E402
+from model.desync import DesyncConfig  # noqa: E402
+from model.vc3_loop import C3DropChain  # noqa: E402
 
 HERE = Path(__file__).resolve().parent
 CYCLE_HZ = 19_440_000
@@ -193,11 +196,12 @@ async def stream(dut):
     await RisingEdge(dut.done)
 
 
-def run_case(name, sources, groups, frames, defects=(), squelch=(), au=()):
+def run_case(name, sources, groups, frames, defects=(), squelch=(), au=(), au_steps=()):
     """Write the stimulus, run the harness, return the egress bytes and slips per group.
 
     groups gives the source that each group drops. defects lists (tug3, first frame, end frame) without beats,
     squelch lists (group, first cycle, end cycle), and au lists the frames of AU-4 adjustments ("inc" or "dec").
+    au_steps lists the adjustments instead as (cycle from which the count has moved, +1 or -1).
     """
     cycles = frames * FRAME
     beat_a = np.zeros(cycles, dtype=np.int64)
@@ -212,10 +216,11 @@ def run_case(name, sources, groups, frames, defects=(), squelch=(), au=()):
     for g, c0, c1 in squelch:
         ctl[c0:c1] |= 1 << g
     # the generator's adjustment count of the slot, stepped where the VC-4 moves
+    steps = [((f * 9 + 3) * 270, 1 if kind == "inc" else -1) for f, kind in dict(au).items()] + list(au_steps)
     count = 0
-    for f, kind in sorted(dict(au).items()):
-        count += 1 if kind == "inc" else -1
-        ctl[(f * 9 + 3) * 270:] = (ctl[(f * 9 + 3) * 270:] & ~(0xFF << 6)) | ((count & 0xFF) << 6)
+    for at, step in sorted(steps):
+        count += step
+        ctl[at:] = (ctl[at:] & ~(0xFF << 6)) | ((count & 0xFF) << 6)
     rst = np.ones(cycles, dtype=np.uint8)
     rst[:20] = 0
     plus = [f"+{k}={v}" for k, v in LOOP_CFG.items()]
@@ -477,3 +482,57 @@ def test_desync_c3_shared_store():
         eg.check_issue()
         k0, first = check_data(eg)
         assert eg.data.size - first > 1000, f"group {g}: only {eg.data.size - first} data bytes"
+
+
+class ModelLine:
+    """Beats of one drop chain of the model, as a lane would present them, for the harness."""
+
+    def __init__(self, chain):
+        self.chain, self.tug3, self.mode = chain, chain.k, chain.mode
+
+    def beats(self):
+        chain = self.chain
+        tags = np.concatenate(chain.tags)
+        index = tags % 10000 - 1000
+        row = tags // 10000 % 10
+        number = tags // 100000
+        step = np.diff(chain.adjust, prepend=0)
+        flag = np.where(step > 0, 1, np.where(step < 0, 2, 0))
+        pointers = np.array(chain.index_tu3.pointers, dtype=np.int64)
+        ptr = np.where(row >= 2, pointers[number, 1], pointers[number, 0])
+        row, col = divmod(index, 85)
+        return chain.beat_cycles, beat_word(self.tug3, row, col, chain.data_bytes, flag, ptr)
+
+
+def test_desync_c3_credits_against_the_model():
+    """A TU-3 increment from 764 to 0, a decrement from 0 to 764 and an AU-4 decrement, stamp for stamp and byte
+    for byte against the model's drop chains, which see the same beats."""
+    frames, tu_at, au_at, start = 40, 14, 24, 30
+    cfg = DesyncConfig(**LOOP_CFG)
+    cases = [("E3", 764, "inc"), ("DS3", 0, "dec"), ("DS3", 300, None)]
+    chains = []
+    for k, (rate, pointer, event) in enumerate(cases):
+        chain = C3DropChain(rate, E1Source(11 + k, 0), pointer=pointer, k=k, group=k, cfg=cfg, slot_origin=LATENCY)
+        schedule = {au_at: lambda c: c.script_au4("dec")}
+        if event:
+            schedule[tu_at] = lambda c, event=event: c.script_tu3(event)
+        chain.run(frames, schedule, start=start)
+        chain.data_bytes = np.concatenate(chain.data).astype(np.int64)
+        chains.append(chain)
+    lines = [ModelLine(chain) for chain in chains]
+    au_steps = [(int(c) + 1, int(s)) for c, s in zip(chains[0].au_cycles, chains[0].au_steps)]
+    per, slips = run_case("desync_c3_model", lines, lines, frames, au_steps=au_steps)
+
+    for g, chain in enumerate(chains):
+        rate = cases[g][0]
+        assert not slips[g], f"{rate} group {g}: slips at {slips[g]}"
+        assert chain.loop.nco.slips == 0 and chain.store_faults == 0
+        want = np.array(chain.records, dtype=np.int64)
+        got = np.array([(c, d, s) for c, _, d, s in per[g]], dtype=np.int64)
+        assert want.shape[0] > 16 * frames and got.shape[0] >= want.shape[0]
+        got = got[:want.shape[0]]
+        bad = np.flatnonzero(np.any(got != want, axis=1))
+        assert bad.size == 0, (f"{rate} group {g}: byte {bad[0]} of {want.shape[0]} is (cycle, data, stamp) "
+                               f"{tuple(got[bad[0]])} against the model's {tuple(want[bad[0]])}")
+        data = want[:, 1] != 0xFF
+        assert data.sum() > 8 * frames, f"{rate} group {g}: only {data.sum()} data bytes"

@@ -691,15 +691,15 @@ def _exact_credit(name, event, pointer, au4_pointer):
     return 3 + (Fraction(6) * bits(85) + Fraction(9) * bits(crossing)) / nominal
 
 
-_AU4_PHASE = ("the loop takes the carrying AU-4 pointer as a multiple of 87, and at AU-4 pointer {} the section "
-              "overhead moves another TUG-3 column")
+_AU4_PHASE = ("the loop takes the carrying AU-4 pointer to be a multiple of 87, and at AU-4 pointer {} the "
+              "section overhead lies after another TUG-3 column")
 _OTHER_AU4 = [("E3", "inc", 85 + 1, 523), ("DS3", "dec", 300, 561), ("E3", "au_inc", 85 + 1, 523),
               ("DS3", "au_dec", 85 + 81, 520), ("DS3", "au_inc", 85 + 81, 782)]
 
 
 @pytest.mark.parametrize("name, event, pointer, au4_pointer", _OTHER_AU4 + [
-    ("E3", "au_dec", 40, 0), ("E3", "inc", 764, ADD_AU4_PTR), ("DS3", "au_dec", 300, ADD_AU4_PTR), ("E3", "dec", 0, 521),
-    ("DS3", "inc", 85 + 81, 520),
+    ("E3", "au_dec", 40, 0), ("E3", "inc", 764, ADD_AU4_PTR), ("DS3", "au_dec", 300, ADD_AU4_PTR),
+    ("E3", "dec", 0, 521), ("DS3", "inc", 85 + 81, 520),
 ])
 def test_leak_credit_rule_at_any_au4_pointer(name, event, pointer, au4_pointer):
     """The general rule of the credits against the model's placers, with the carrying AU-4 at other pointers."""
@@ -717,7 +717,7 @@ def test_leak_credit_rule_at_any_au4_pointer(name, event, pointer, au4_pointer):
     for case in _OTHER_AU4
 ] + [("E3", "au_dec", 40, 0), ("DS3", "au_inc", 300, 696)])
 def test_group_loop_credits_at_other_au4_pointers(name, event, pointer, au4_pointer):
-    """The loop's credit against the line delay when the carrying AU-4 pointer is not a multiple of 87."""
+    """The loop's credit against the line delay at other AU-4 pointers, exact only at multiples of 87."""
     rate = GROUP_RATES[name]
     delay, _ = _line_delay(name, event, pointer, au4_pointer)
     if event.startswith("au_"):

@@ -501,7 +501,8 @@ class ModelLine:
         pointers = np.array(chain.index_tu3.pointers, dtype=np.int64)
         ptr = np.where(row >= 2, pointers[number, 1], pointers[number, 0])
         row, col = divmod(index, 85)
-        return chain.beat_cycles, beat_word(self.tug3, row, col, chain.data_bytes, flag, ptr)
+        data = np.concatenate(chain.data).astype(np.int64)
+        return chain.beat_cycles, beat_word(self.tug3, row, col, data, flag, ptr)
 
 
 def test_desync_c3_credits_against_the_model():
@@ -517,9 +518,9 @@ def test_desync_c3_credits_against_the_model():
         if event:
             schedule[tu_at] = lambda c, event=event: c.script_tu3(event)
         chain.run(frames, schedule, start=start)
-        chain.data_bytes = np.concatenate(chain.data).astype(np.int64)
         chains.append(chain)
     lines = [ModelLine(chain) for chain in chains]
+    # the model counts an AU-4 adjustment for the passes presented after the last H3 byte
     au_steps = [(int(c) + 1, int(s)) for c, s in zip(chains[0].au_cycles, chains[0].au_steps)]
     per, slips = run_case("desync_c3_model", lines, lines, frames, au_steps=au_steps)
 

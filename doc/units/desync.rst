@@ -723,9 +723,10 @@ at its own bandwidth rather than through the leak.
      - j = 82, X = 70.5 (six data bytes, three of 7 data bits and S2)
      - j = 57, X = 3 (nine S bits)
 
-The class is that of the VC-3 column in TUG-3 column 85. The destuffer publishes two classes for each TUG-3.
-``cls`` is the class of the last TU-3 adjustment, at the pointer that an increment leaves or a decrement
-reaches, and ``acls`` is the class at the pointer in force, taken from the ``ptr`` field of every beat.
+X in the table is the count of data bits of the column. The destuffer publishes two classes for each TUG-3,
+both of the VC-3 column in TUG-3 column 85. ``cls`` is the class of the last TU-3 adjustment, at the pointer
+that an increment leaves or a decrement reaches, and ``acls`` is the class at the pointer in force, taken from
+the ``ptr`` field of every beat.
 
 Rotation inputs
 ~~~~~~~~~~~~~~~

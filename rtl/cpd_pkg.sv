@@ -708,6 +708,8 @@ package cpd_pkg;
   localparam int unsigned GTB_STEP_E3 = 11456 / N;
   localparam int unsigned GTB_STEP_DS3 = 14912 / N;
   localparam int unsigned GROUP_EGRESS_LEAD = 4096;
+  // cycles from a group's first visit at the desynchronizer to its byte at the egress port
+  localparam int unsigned DESYNC_GTB_LEAD = 13;
 
   typedef logic [TUG3_W-1:0] tug3_t;
   typedef logic [TU3_PTR_W-1:0] tu3_ptr_t;

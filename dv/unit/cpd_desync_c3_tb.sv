@@ -42,6 +42,9 @@ module cpd_desync_c3_tb
   stamp_t                                 out_stamp;
   logic                                   out_slip;
   logic                                   ready;
+  logic                                   status_valid;
+  tug3_t                                  status_group;
+  logic            [ REG_DATA_W-1:0]      status;
 
   cpd_desync_c3 u_c3_a (
       .clk          (clk),
@@ -98,6 +101,9 @@ module cpd_desync_c3_tb
       .data_o         (out_data),
       .stamp_o        (out_stamp),
       .slip_o         (out_slip),
+      .status_valid_o (status_valid),
+      .status_group_o (status_group),
+      .status_o       (status),
       .ready_o        (ready)
   );
 

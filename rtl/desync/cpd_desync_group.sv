@@ -32,6 +32,9 @@ module cpd_desync_group
     output byte_t                                           data_o,
     output stamp_t                                          stamp_o,
     output logic                                            slip_o,
+    output logic                                            status_valid_o,
+    output tug3_t                                           status_group_o,
+    output logic            [ REG_DATA_W-1:0]               status_o,
     output logic                                            ready_o
 );
 
@@ -42,7 +45,7 @@ module cpd_desync_group
   localparam int unsigned CENTRE_BYTES = GROUP_CENTRE_BYTES;
   localparam int unsigned VISITS = TRIB_GROUP_SLOTS;
   localparam int unsigned VISIT_W = $clog2(VISITS);
-  localparam int unsigned LATENCY = 13;
+  localparam int unsigned LATENCY = DESYNC_GTB_LEAD;
   localparam int unsigned ISSUE_DELAY = 8;
   localparam int unsigned LEAD_W = $clog2(GROUP_EGRESS_LEAD);
   localparam int signed ACC_MAX = (1 << (ACC_W - 1)) - 1;
@@ -360,6 +363,7 @@ module cpd_desync_group
   logic                 last_w;
   rd_t                  rd_next_w;
   logic   [    T_W-1:0] tr_next_w;
+  logic   [        7:0] iss_avail;
 
   always_comb begin
     iss_first_w = rot_q.valid;
@@ -383,7 +387,9 @@ module cpd_desync_group
       iss_rot  <= '0;
       iss_pe   <= '0;
       iss_tr   <= '0;
+      iss_avail <= '0;
     end else begin
+      if (iss_first_w) iss_avail <= 8'(rd_t'(rot_q.wbits[15:3]) - rot_q.st.rd);
       if (iss_on_w) begin
         iss_busy      <= !last_w;
         iss_k         <= iss_first_w ? VISIT_W'(1) : iss_k + 1'b1;
@@ -401,10 +407,11 @@ module cpd_desync_group
   assign store_b_raddr_o = store_a_raddr_o;
 
   // write-back after the last visit
-  nco_t  wb_st_w;
-  logic  wb_valid_q;
+  nco_t wb_st_w;
+  logic wb_valid_q;
   tug3_t wb_group_q;
-  nco_t  wb_st_q;
+  nco_t wb_st_q;
+  logic [7:0] wb_avail_q;
 
   // a pass issues at most 20 bytes, so the last visit never issues and the state is taken from the
   // issue registers, away from the issue adder
@@ -424,12 +431,21 @@ module cpd_desync_group
       wb_valid_q <= 1'b0;
       wb_group_q <= '0;
       wb_st_q    <= '0;
+      wb_avail_q <= '0;
     end else begin
       wb_valid_q <= last_w;
       wb_group_q <= iss_rot.group;
       wb_st_q    <= wb_st_w;
+      wb_avail_q <= iss_avail;
     end
   end
+
+  // status of the pass, as TBL_DESYNC shows it for an E1
+  assign status_valid_o = wb_valid_q && (wb_st_q.mode != TRIB_E1);
+  assign status_group_o = wb_group_q;
+  assign status_o = {
+    wb_st_q.p[31:16], wb_avail_q, 5'd0, wb_st_q.lane, (wb_st_q.acq != 8'd0), wb_st_q.ais
+  };
 
   logic  nco_we;
   tug3_t nco_waddr;

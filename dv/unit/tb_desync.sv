@@ -7,20 +7,30 @@ module tb_desync
     output int   cycles
 );
 
-  cpd_cfg_desync_t cfg;
-  cpd_tx_time_t    tm;
-  cpd_vc12_beat_t  vc12_a;
-  cpd_vc12_beat_t  vc12_b;
-  cpd_sncp_sel_t   sel;
-  cpd_reg_req_t    reg_req;
-  cpd_reg_rsp_t    reg_rsp;
-  logic            rst_n;
-  logic            commit_busy;
-  e1_t             trib_slot;
-  logic            trib_valid;
-  byte_t           trib_data;
-  stamp_t          trib_stamp;
-  logic            slip;
+  cpd_cfg_desync_t                                 cfg;
+  cpd_tx_time_t                                    tm;
+  cpd_vc12_beat_t                                  vc12_a;
+  cpd_vc12_beat_t                                  vc12_b;
+  cpd_sncp_sel_t                                   sel;
+  cpd_reg_req_t                                    reg_req;
+  cpd_reg_rsp_t                                    reg_rsp;
+  logic                                            rst_n;
+  logic                                            commit_busy;
+  e1_t                                             trib_slot;
+  logic                                            trib_valid;
+  byte_t                                           trib_data;
+  stamp_t                                          trib_stamp;
+  logic                                            slip;
+
+  // E3 and DS3 groups, all in E1 mode unless the plusargs say otherwise
+  cpd_grp_tbl_t                                    grp_cfg;
+  cpd_grp_tbl_t                                    grp;
+  ttb_t                                            gtb_e3;
+  ttb_t                                            gtb_ds3;
+  cpd_grp_sncp_t   [TRIB_GROUPS-1:0]               grp_sncp;
+  cpd_vc3_beat_t                                   vc3_a;
+  cpd_vc3_beat_t                                   vc3_b;
+  logic            [          N-1:0][C3_ADJ_W-1:0] au_adj;
 
   cpd_desync u_dut (
       .clk          (clk),
@@ -30,6 +40,14 @@ module tb_desync
       .vc12_a_i     (vc12_a),
       .vc12_b_i     (vc12_b),
       .sel_i        (sel),
+      .grp_i        (grp),
+      .gtb_e3_i     (gtb_e3),
+      .gtb_ds3_i    (gtb_ds3),
+      .grp_sncp_i   (grp_sncp),
+      .vc3_a_i      (vc3_a),
+      .vc3_b_i      (vc3_b),
+      .au_adj_a_i   (au_adj),
+      .au_adj_b_i   (au_adj),
       .commit_i     (1'b0),
       .commit_busy_o(commit_busy),
       .reg_req_i    (reg_req),
@@ -48,6 +66,10 @@ module tb_desync
   int ttb_acc;
   int reg_at;
   int reg_step;
+  int reg_index[2];
+  int grp_at;
+  int fd_vc3;
+  logic [63:0] v_vc3;
   int v[21];
 
   // leak rate schedule, each entry taking effect in its own cycle
@@ -110,6 +132,21 @@ module tb_desync
     return s;
   endfunction
 
+  // one lane A beat per line of the optional VC-3 file
+  localparam int unsigned VC3_BEAT_W = $bits(cpd_vc3_beat_t);
+
+  function automatic cpd_vc3_beat_t vc3_of();
+    int n;
+    v_vc3 = '0;
+    if (fd_vc3 != 0) n = $fscanf(fd_vc3, "%h\n", v_vc3);
+    return cpd_vc3_beat_t'(v_vc3[VC3_BEAT_W-1:0]);
+  endfunction
+
+  // the group time bases DESYNC_GTB_LEAD cycles ahead of the timing
+  function automatic ttb_t group_time(int c, int unsigned step);
+    return ttb_t'(((longint'(c) + longint'(DESYNC_GTB_LEAD)) * longint'(step)) / longint'(GTB_MOD));
+  endfunction
+
   function automatic cpd_tx_time_t time_of(int c, int ttb);
     cpd_tx_time_t t;
     int in_frame;
@@ -138,6 +175,30 @@ module tb_desync
     if ($value$plusargs("acq_kp_shift=%d", value)) cfg.acq_kp_shift = 4'(value);
     if ($value$plusargs("acq_ki_shift=%d", value)) cfg.acq_ki_shift = 4'(value);
     if (!$value$plusargs("reg_at=%d", reg_at)) reg_at = -1;
+    if (!$value$plusargs("reg_index=%d", reg_index[0])) reg_index[0] = 5;
+    if (!$value$plusargs("reg_index2=%d", reg_index[1])) reg_index[1] = -1;
+    if (!$value$plusargs("grp_at=%d", grp_at)) grp_at = 0;
+    grp_cfg = '0;
+    for (int g = 0; g < int'(TRIB_GROUPS); g++) begin
+      if ($value$plusargs($sformatf("mode%0d=%%d", g), value))
+        grp_cfg.grp[g].mode = cpd_trib_mode_e'(value);
+      if ($value$plusargs($sformatf("addr_a%0d=%%d", g), value)) begin
+        grp_cfg.grp[g].a.en   = value[7];
+        grp_cfg.grp[g].a.slot = slot_t'(value[5:2]);
+        grp_cfg.grp[g].a.k    = value[1:0];
+      end
+      if ($value$plusargs($sformatf("addr_b%0d=%%d", g), value)) begin
+        grp_cfg.grp[g].b.en   = value[7];
+        grp_cfg.grp[g].b.slot = slot_t'(value[5:2]);
+        grp_cfg.grp[g].b.k    = value[1:0];
+      end
+    end
+    grp      = (grp_at == 0) ? grp_cfg : '0;
+    grp_sncp = '0;
+    au_adj   = '0;
+    vc3_b    = '0;
+    fd_vc3   = 0;
+    if ($value$plusargs("vc3=%s", path)) fd_vc3 = $fopen(path, "r");
     for (int i = 0; i < LEAK_STEPS; i++) begin
       if (!$value$plusargs($sformatf("leak_cycle%0d=%%d", i), leak_cycle[i])) leak_cycle[i] = -1;
       if (!$value$plusargs($sformatf("leak_value%0d=%%d", i), leak_value[i])) leak_value[i] = 0;
@@ -155,11 +216,14 @@ module tb_desync
     since_reset = 0;
     reg_req = '0;
     read_line(ok);
-    rst_n  = v[0] != 0;
-    vc12_a = beat_of(1);
-    vc12_b = beat_of(8);
-    sel    = sel_of();
-    tm     = time_of(0, 0);
+    rst_n   = v[0] != 0;
+    vc12_a  = beat_of(1);
+    vc12_b  = beat_of(8);
+    sel     = sel_of();
+    tm      = time_of(0, 0);
+    vc3_a   = vc3_of();
+    gtb_e3  = group_time(0, GTB_STEP_E3);
+    gtb_ds3 = group_time(0, GTB_STEP_DS3);
   end
 
   // egress record, sampled before the edge moves the design on
@@ -191,11 +255,11 @@ module tb_desync
       if (reg_req.valid && reg_rsp.ready) begin
         reg_req.valid <= 1'b0;
         reg_step <= reg_step + 1;
-      end else if (!reg_req.valid && reg_step < 3) begin
+      end else if (!reg_req.valid && (reg_step < 3 || (reg_step == 3 && reg_index[1] >= 0))) begin
         reg_req.valid <= 1'b1;
-        reg_req.tbl   <= TBL_DESYNC;
+        reg_req.tbl <= TBL_DESYNC;
         reg_req.write <= (reg_step == 1);
-        reg_req.index <= (reg_step == 2) ? TBL_INDEX_W'(E1S) : TBL_INDEX_W'(5);
+        reg_req.index <= (reg_step == 2) ? TBL_INDEX_W'(E1S) : TBL_INDEX_W'(reg_index[reg_step==3]);
         reg_req.wdata <= 32'h1234_5678;
       end
     end
@@ -216,6 +280,10 @@ module tb_desync
         vc12_a  <= beat_of(1);
         vc12_b  <= beat_of(8);
         sel     <= sel_of();
+        vc3_a   <= vc3_of();
+        gtb_e3  <= group_time(cyc + 1, GTB_STEP_E3);
+        gtb_ds3 <= group_time(cyc + 1, GTB_STEP_DS3);
+        if (grp_at == cyc + 1) grp <= grp_cfg;
         tm      <= time_of(cyc + 1, int'(tm.ttb) + sum / int'(TTB_MOD));
         ttb_acc <= sum % int'(TTB_MOD);
         cyc     <= cyc + 1;

@@ -28,17 +28,22 @@ async def stream(dut):
     assert int(dut.slot_errors.value) == 0, "egress slot did not advance by one every cycle"
 
 
-def run_rtl(name, stim, sel, rst_n, cfg, seed=1, reg_at=None, leak_schedule=()):
+def run_rtl(name, stim, sel, rst_n, cfg, seed=1, reg_at=None, leak_schedule=(), vc3=None, extra=()):
     """Write the stimulus, run the harness, return (bytes, slips, register responses).
 
-    leak_schedule lists (cycle, leak_rate) pairs, each rate taking effect in its cycle.
+    leak_schedule lists (cycle, leak_rate) pairs, each rate taking effect in its cycle. vc3 holds one lane A
+    VC-3 beat word per cycle (0 for none), and extra lists further plusargs.
     """
     build = cpd_sim.BUILD / name
     build.mkdir(parents=True, exist_ok=True)
     stim_file = build / "stim.txt"
     out_file = build / "egress.txt"
     stim.write(stim_file, rst_n, sel)
-    plus = [f"+stim={stim_file}", f"+out={out_file}"] + [f"+{k}={v}" for k, v in cfg.items()]
+    plus = [f"+stim={stim_file}", f"+out={out_file}"] + [f"+{k}={v}" for k, v in cfg.items()] + list(extra)
+    if vc3 is not None:
+        vc3_file = build / "vc3.txt"
+        np.savetxt(vc3_file, vc3, fmt="%x")
+        plus.append(f"+vc3={vc3_file}")
     if reg_at is not None:
         plus.append(f"+reg_at={reg_at}")
     for i, (cycle, rate) in enumerate(leak_schedule):
@@ -627,3 +632,190 @@ def test_desync_leak_rates_and_overflow():
     taken = sum(1 for m in decrements if 4 * m + 2 < slips[0] / fc)
     print(f"overflow: {len(slips)} slip counted at frame {slips[0] / fc:.2f} after {taken} decrements, "
           f"{skipped} bits skipped by the re-centre, data contiguous before and after")
+
+
+GROUP_VISITS = 21
+GROUP_LATENCY = 13
+GROUP_LEAD = 4096
+# the VC-3s arrive one frame late, so that the TU-3s start after the commit that creates the groups
+GROUP_DELAY = 2430
+GROUP_CASES = (
+    # group and TUG-3 k, rate, mode code, time base step, source seed and offset, TU-3 pointer
+    (1, "E3", 1, 11456, 61, 20, 300),
+    (2, "DS3", 2, 14912, 62, -20, 17),
+)
+
+
+def vc3_beat_word(tug3, row, col, data, ptr):
+    """cpd_vc3_beat_t at N = 1: valid, tug3[1:0], row[3:0], col[6:0], data, inc, dec, ndf, ptr[9:0]."""
+    w = np.ones(np.shape(row), dtype=np.int64)
+    for value, width in ((tug3, 2), (row, 4), (col, 7), (data, 8), (0, 1), (0, 1), (0, 1), (ptr, 10)):
+        w = (w << width) | np.asarray(value, dtype=np.int64)
+    return w
+
+
+def group_drop(name, k, seed, ppm, pointer, frames):
+    """Drop chain of the model for one group, and the lane A beats of its TUG-3, GROUP_DELAY cycles late."""
+    from model.e1 import E1Source as BitSource
+    from model.vc3_loop import C3DropChain
+    chain = C3DropChain(name, BitSource(seed, ppm), pointer=pointer, k=k, group=k)
+    chain.send(frames + 1)
+    chain._destuff()
+    chain.beat_cycles = chain.beat_cycles + GROUP_DELAY
+    chain.beat_frames = chain.beat_cycles // 2430
+    tags = np.concatenate(chain.tags)
+    index = tags % 10000 - 1000
+    row = tags // 10000 % 10
+    pointers = np.array(chain.index_tu3.pointers, np.int64)
+    in_force = np.where(row >= 2, pointers[tags // 100000, 1], pointers[tags // 100000, 0])
+    word = vc3_beat_word(k, index // 85, index % 85, np.concatenate(chain.data), in_force)
+    return chain, chain.beat_cycles, word
+
+
+def group_model(chain, k, mode, step, first_pass, cycles):
+    """Bytes and status words of the group loop of the model for every pass from FIRST_PASS on.
+
+    A pass is presented GROUP_LATENCY cycles ahead of its first visit at the port and takes t at the port.
+    The half-frame count of the bench leaves out cycle 0, which falls in the reset.
+    """
+    from model.desync import DesyncConfig
+    from model.vc3_loop import GroupLoop
+    cfg = DesyncConfig(**LOOP_CFG)
+    loop = GroupLoop(cfg)
+    out, status = {}, {}
+    for first in range(first_pass, cycles - 2 * GROUP_VISITS, 63):
+        presented = first - GROUP_LATENCY
+        pub, au = chain._published(presented)
+        frame = presented // 2430
+        leak_bit = ((-(-presented // 1215) - 1) >> cfg.leak_rate) & 1
+        t = (first * step // 405) & 0xFFFF
+        issued = loop.rotation(mode, t, (k, k), 0, 0, (pub, pub), (au, au), frame & 1, leak_bit,
+                               chain._reader(presented), frame & 0xFFFF)
+        for visit, (stamp, byte) in enumerate(issued):
+            out[(first + visit, GROUP_VISITS * k + visit)] = (byte, stamp)
+        s = loop.nco
+        read_before = (s.I - (0 if s.ais else len(issued))) & 0x1FFF
+        avail = ((pub.W >> 3) - read_before) & 0xFF
+        status[first] = ((s.P >> 16) << 16) | (avail << 8) | (s.lane << 2) | (int(s.acq != 0) << 1) | s.ais
+    assert chain.store_faults == 0, "the model read a store byte that was not there"
+    return out, status
+
+
+def check_group_egress(rows, step, first_pass):
+    """Egress rule of one group on every pass: bytes from the first visit on, one per visit in stamp order,
+    4,096 - R <= stamp - t0 < 4,096, and no due byte held back."""
+    passes = {}
+    for cycle, slot, data, stamp in rows:
+        first = cycle - slot % GROUP_VISITS
+        passes.setdefault(first, []).append((cycle - first, stamp))
+    firsts = sorted(passes)
+    assert firsts and firsts[0] == first_pass, f"first pass at {firsts[:1]}, expected {first_pass}"
+    assert np.all(np.diff(firsts) == 63), "a pass without a byte"
+    count = 0
+    for i, first in enumerate(firsts):
+        t0 = first * step // 405
+        r = t0 - (first - 63) * step // 405
+        visits = [v for v, _ in passes[first]]
+        assert visits == list(range(len(visits))), f"pass at {first}: bytes at visits {visits}"
+        ahead = [(stamp - t0) & 0xFFFF for _, stamp in passes[first]]
+        assert all(GROUP_LEAD - r <= a < GROUP_LEAD for a in ahead), f"pass at {first}: stamps {ahead}"
+        assert all(b > a for a, b in zip(ahead, ahead[1:])), f"pass at {first}: stamps out of order"
+        if len(visits) < GROUP_VISITS and i + 1 < len(firsts):
+            nxt = passes[firsts[i + 1]][0][1]
+            assert ((nxt - t0 + 0x8000) & 0xFFFF) - 0x8000 >= GROUP_LEAD, f"pass at {first}: a due byte held"
+        count += len(visits)
+    return count
+
+
+def check_group_bits(rows, chain):
+    """All-ones, then bytes that carry the source bits once and in order to the end."""
+    data = np.array([d for _, _, d, _ in rows], dtype=np.uint8)
+    start = int(np.argmax(data != 0xFF))
+    assert start > 0 and np.all(data[:start] == 0xFF), "no all-ones ahead of the data"
+    bits = chain.source.bits(0, 8 * data.size + 200_000)
+    sbits = bytes(bits.tolist())
+    at = sbits.find(np.unpackbits(data[start:start + 16]).tobytes())
+    assert at >= 0, "group data not found in the source"
+    want = np.packbits(bits[at:at + 8 * (data.size - start)])
+    bad = np.flatnonzero(want != data[start:])
+    assert bad.size == 0, f"group byte {start + bad[0]} differs from the source"
+    return data.size - start
+
+
+def test_desync_groups_beside_e1s():
+    """21 E1s in group 0, an E3 in group 1 and a DS3 in group 2, committed at the start of frame 1.
+
+    Every egress byte, stamp and slip equals the E1 model on the E1 slots and the group loop model on the
+    group slots, every group byte keeps the egress rule, and TBL_DESYNC shows the group's status in entry 21
+    and zero in entry 22.
+    """
+    frames = 12
+    stim = Stimulus(1, frames, seed=53)
+    for e1 in range(GROUP_VISITS):
+        src = stim.add_source(e1, OFFSETS[e1 % len(OFFSETS)])
+        stim.place(0, e1, TuPath(e1=e1, ptr=(e1 * 37) % 140), src)
+        stim.place(1, e1, TuPath(e1=e1, ptr=(e1 * 37 + 9) % 140), src)
+    sel = stim.selection()
+    rst_n = np.ones(stim.cycles, dtype=np.int64)
+    rst_n[:4] = 0
+    # the group table flips at the frame start of frame 1 and is seen from the cycle after it
+    grp_at = 2431
+    vc3 = np.zeros(stim.cycles, dtype=np.int64)
+    extra = [f"+grp_at={grp_at}", "+reg_index=21", "+reg_index2=22"]
+    chains = {}
+    for k, name, mode, step, seed, ppm, pointer in GROUP_CASES:
+        chain, cycles, word = group_drop(name, k, seed, ppm, pointer, frames)
+        keep = cycles < stim.cycles
+        vc3[cycles[keep]] = word[keep]
+        chains[k] = chain
+        address = 0x80 | k
+        extra += [f"+mode{k}={mode}", f"+addr_a{k}={address}", f"+addr_b{k}={address}"]
+    reg_at = 9 * stim.frame_cycles
+    out, slips, regs = run_rtl("desync_groups", stim, sel, rst_n, LOOP_CFG, seed=5, reg_at=reg_at, vc3=vc3,
+                               extra=extra)
+
+    # a pass evaluated after the flip, 21 cycles ahead of its first visit at the port, is a group pass
+    model_out, model_slips = run_unit(stim, sel, LOOP_CFG, rst_n)
+    expected = {(c, e): (d, s) for c, e, d, s, _ in model_out}
+    group_rows = {}
+    statuses = {}
+    for k, name, mode, step, seed, ppm, pointer in GROUP_CASES:
+        first_pass = grp_at + 21 + (GROUP_VISITS * (k + 1) - grp_at - 21) % 63
+        for first in range(first_pass, stim.cycles + 63, 63):
+            for visit in range(GROUP_VISITS):
+                expected.pop((first + visit, GROUP_VISITS * k + visit), None)
+        model, status = group_model(chains[k], k, mode, step, first_pass, stim.cycles)
+        expected.update(model)
+        statuses[k] = status
+        group_rows[k] = (first_pass, sorted((c, e, d, s) for c, e, d, s, _ in out
+                                            if e // GROUP_VISITS == k and c >= first_pass))
+    last = stim.cycles - 2 * GROUP_VISITS
+    rtl = {(c, e): (d, s) for c, e, d, s, _ in out if c < last}
+    expected = {key: v for key, v in expected.items() if key[0] < last}
+    diff = sorted(key for key in set(expected) | set(rtl) if expected.get(key) != rtl.get(key))
+    assert not diff, (f"{len(diff)} egress differences, first "
+                      f"{[(key, expected.get(key), rtl.get(key)) for key in diff[:4]]}")
+    assert not slips and not [c for c, _ in model_slips if c < last], "slips"
+
+    # E1s beside the groups, against their sources
+    per = egress_by_e1(out)
+    check_port_rules(1, per, range(GROUP_VISITS))
+    for e1 in range(GROUP_VISITS):
+        rows = per[e1]
+        runs = runs_of(align(rows, source_bytes(stim.sources[e1])))
+        assert len(runs) == 1 and runs[0][1] >= len(rows) - 2, f"E1 {e1}: runs {runs[:4]}"
+
+    report = []
+    for k, name, mode, step, seed, ppm, pointer in GROUP_CASES:
+        first_pass, rows = group_rows[k]
+        count = check_group_egress(rows, step, first_pass)
+        data = check_group_bits(rows, chains[k])
+        report.append(f"{name}: {count} bytes by the egress rule, {data} data bytes in order")
+
+    # the status of group 1 in entry 21, written back 17 cycles after its pass reaches the port
+    assert [(r[1], r[2], r[3]) for r in regs] == [(21, 0, 0), (21, 1, 1), (stim.e1s, 0, 1), (22, 0, 0)], regs
+    first = regs[0][0] - 17
+    assert first in statuses[1], f"status answered at {regs[0][0]}, not after a pass of group 1"
+    assert regs[0][4] == statuses[1][first], f"status {regs[0][4]:#x}, model {statuses[1][first]:#x}"
+    assert regs[3][4] == 0, f"entry 22 reads {regs[3][4]:#x}"
+    print(f"{len(rtl)} egress bytes equal to the models; " + "; ".join(report))

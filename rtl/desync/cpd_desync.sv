@@ -403,9 +403,17 @@ module cpd_desync
   assert property (@(posedge clk) disable iff (!rst_n) reg_rsp_o.ready |-> $past(reg_req_i.valid));
   a_group_slot_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) group_active |-> (group_slot == e1_slot));
+  // passes evaluated during the reset reach their first visit with an empty pipeline
+  int unsigned since_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) since_reset <= 0;
+    else if (since_reset < SNCP_LAT) since_reset <= since_reset + 1;
+  end
+
   a_pass_aligned :
   assert property (@(posedge clk) disable iff (!rst_n)
-    first_visit_w |-> (pass_now.first && (pass_now.group == first_group_w)));
+    (first_visit_w && (since_reset >= SNCP_LAT)) |-> (pass_now.first && (pass_now.group == first_group_w)));
 
   for (genvar t = 0; t < int'(TUG3S); t++) begin : g_rate
     a_one_rate :

@@ -109,7 +109,8 @@ Each unit document lists the checks of its own tests in detail. Tests marked 1, 
      - Destuffing and the NCO loop bit-exact against the model at offsets up to 50 ppm, the leak at every
        ``leak_rate``, squelch, the stale-data rule, an overflow slip, SNCP hand-overs in both directions between
        copies at the peak and trough of their fill ripple at -50, 0 and +50 ppm (step, movement and settled
-       jitter), a reset in traffic
+       jitter), a reset in traffic, and an E3 and a DS3 group beside 21 E1s, bit-exact against the E1 and
+       group loop models with the group egress rule on every byte
    * - ``test_mapper.py``
      - 1, 16
      - C-12 justification at offsets up to 200 ppm, store margin from empty and full at -100 to +100 ppm with

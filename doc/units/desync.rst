@@ -6,7 +6,9 @@ on the egress half of the tributary bus. Each lane has its own destuffer, which 
 of every position and writes the E1 bits into that position's own drop store. Both copies of every path are
 therefore always live. The egress side visits every E1 once every 63 x N cycles, reads the store of the copy
 that the SNCP selector names, and runs a per-E1 NCO that decides when the next byte leaves and stamps it.
-Everything runs on ``tx_clk``. All per-position and per-E1 state is time-shared in RAM.
+Everything runs on ``tx_clk``. All per-position and per-E1 state is time-shared in RAM. A group of 21 slots in
+E3 or DS3 mode is served by the C-3 destuffers and the group egress engine instead (see E3 and DS3 groups),
+and the egress multiplexer puts its bytes on the group's slots.
 
 Ports
 -----
@@ -38,6 +40,26 @@ Ports
      - in
      - ``cpd_sncp_sel_t``
      - Selection of the E1 visited, one E1 per cycle
+   * - ``grp_i``
+     - in
+     - ``cpd_grp_tbl_t``
+     - Active group table of the drop side (``grp_drop_o`` of the VC-12 cross-connect)
+   * - ``gtb_e3_i``, ``gtb_ds3_i``
+     - in
+     - ``ttb_t``
+     - Group time bases ``DESYNC_GTB_LEAD`` cycles ahead of ``tm_i``
+   * - ``grp_sncp_i``
+     - in
+     - ``cpd_grp_sncp_t`` per group
+     - Selected copy and squelch of every group, held for a pass
+   * - ``vc3_a_i``, ``vc3_b_i``
+     - in
+     - ``cpd_vc3_beat_t``
+     - VC-3 bytes of low-order lanes A and B
+   * - ``au_adj_a_i``, ``au_adj_b_i``
+     - in
+     - 8 bits per VC-4 slot
+     - AU-4 adjustment count of each drop copy, modulo 256, plus one per increment and minus one per decrement
    * - ``commit_i``, ``commit_busy_o``
      - in, out
      - logic
@@ -53,10 +75,11 @@ Ports
    * - ``slip_o``
      - out
      - logic
-     - One-cycle pulse for every store under- or overflow
+     - One-cycle pulse for every store under- or overflow, of an E1 or a group
 
 ``trib_slot_o`` is ``sel_i.e1`` delayed by 13 cycles, so it advances by one every cycle. ``slip_o`` pulses in
-the cycle in which the byte of the visit that found the slip, if it issues one, reaches ``trib_*_o``.
+the cycle in which the byte of the visit that found the slip, if it issues one, reaches ``trib_*_o``. A group
+slip pulses with the first visit of the pass that found it.
 
 Destuffing
 ----------
@@ -419,7 +442,11 @@ Status table
 
 ``TBL_DESYNC`` (table 10) is read only. The index is the E1 number. A read is answered when the egress next
 visits that E1, so within 63 x N + 16 cycles. A write, or an index of 63 x N or more, is refused with
-``err``.
+``err``. While group g is in E3 or DS3 mode (the mode that its passes latch, see Wiring of the groups), a read
+of an index 21g to 21g + 20 is answered instead in the cycle after the write-back of the group's next pass,
+17 cycles after that pass's first visit reaches the port and so within 63 x N + 40 cycles. Entry 21g then
+holds the group's fields below, with ``avail`` taken at the first visit before any byte of the pass is
+issued, and the other entries of the group read as zero.
 
 .. list-table::
    :header-rows: 1
@@ -451,7 +478,8 @@ Verification
 The unit has a testbench of its own, ``dv/unit/test_desync.py``, run with
 ``pytest dv/unit/test_desync.py``. A SystemVerilog harness (``dv/unit/tb_desync.sv``) plays a
 cycle-by-cycle stimulus file and records every egress byte, slip and table response, so Python does not wake
-on every clock edge. The stimulus comes from an E1 source and asynchronous C-12 mapper written from ITU-T
+on every clock edge. It can also play a file of lane A VC-3 beats, takes the group table from plusargs from
+a given cycle on, and drives the group time bases ``DESYNC_GTB_LEAD`` cycles ahead of its timing. The stimulus comes from an E1 source and asynchronous C-12 mapper written from ITU-T
 G.707 (``dv/unit/desync_stim.py``), which places each VC-12 in its TU-12 at a chosen pointer, with scripted
 increments, decrements and defects, and one corrupted C bit in most multiframes. The mapper keeps its own
 multiframe timing, so a pointer adjustment made downstream of it reaches the desynchronizer as it would in a
@@ -504,6 +532,15 @@ with the RTL byte for byte. The loop settings of the tests are ``acq_frames`` = 
        2^leak_rate half frames. One E1 takes a decrement every fourth multiframe, so its store fills while
        the credit keeps the loop still: exactly one counted slip, at the model's cycle, a re-centre that skips
        bytes forward and repeats none, and contiguous data on either side.
+   * - ``test_desync_groups_beside_e1s``
+     - N = 1, 12 frames
+     - 21 E1s in group 0, an E3 (+20 ppm, TU-3 pointer 300) in group 1 and a DS3 (-20 ppm, pointer 17) in
+       group 2, whose group entries flip at the frame start of frame 1 with their VC-3s arriving from frame 1.
+       Every byte, stamp and slip equal to the E1 model on the E1 slots and to the group loop model
+       (``dv/model/vc3_loop.py``) fed with the model's own destuffer timeline on the group slots, with the
+       E1 path on those slots up to the first pass evaluated after the flip. The group egress rule on every
+       issued byte, the group data against its source once and in order after all-ones, the E1s against
+       their sources, and ``TBL_DESYNC`` entries 21 and 22 against the model's state after the pass.
 
 Measured on the small build:
 
@@ -722,7 +759,7 @@ published entry, which is the one left by every beat presented at least two cycl
      - The group's mode. E1 ends the rotation with ``run = 0`` and no byte.
    * - t
      - The group time base of rate m in the cycle in which the first visit reaches the port (``gtb_e3_i`` or
-       ``gtb_ds3_i``, which run 13 cycles ahead). This is t0 of the egress rule of the interface specification.
+       ``gtb_ds3_i``, which run ``DESYNC_GTB_LEAD`` cycles ahead). This is t0 of the egress rule of the interface specification.
    * - y, ``pos_y``, squelch
      - Selected copy, its TUG-3 index and the defect of the selected copy, from the group selection
    * - ``W_y``, ``adj_y``, ``cls_y``, ``acls_y``, ``since_y``
@@ -791,9 +828,8 @@ Group ports
 ~~~~~~~~~~~
 
 The engine follows its own visit count ``slot_i``, which advances by one every cycle. Slot 21g is the first visit
-of group g. Its byte, if any, reaches the port exactly 13 cycles after the visit, as on the E1 egress, so the two
-engines can share the bus slot by slot. Neither the engine nor the C-3 destuffers are instantiated in
-``cpd_desync`` yet.
+of group g. Its byte, if any, reaches the port exactly 13 cycles (``DESYNC_GTB_LEAD``) after the visit, as on
+the E1 egress, so the two engines can share the bus slot by slot.
 
 .. list-table:: ``cpd_desync_group``
    :header-rows: 1
@@ -806,8 +842,8 @@ engines can share the bus slot by slot. Neither the engine nor the C-3 destuffer
      - Loop settings of the E1 loop, transmit timing (frame position and count)
    * - ``gtb_e3_i``, ``gtb_ds3_i``
      - in
-     - Group time bases 13 cycles ahead, that is the values of ``trib_time_e3`` and ``trib_time_ds3`` in the
-       cycle in which the visit now presented reaches the port
+     - Group time bases ``DESYNC_GTB_LEAD`` (13) cycles ahead, that is the values of ``trib_time_e3`` and
+       ``trib_time_ds3`` in the cycle in which the visit now presented reaches the port
    * - ``visit_i``, ``slot_i``
      - in
      - Visit count of the egress rotation
@@ -830,6 +866,9 @@ engines can share the bus slot by slot. Neither the engine nor the C-3 destuffer
    * - ``slip_o``
      - out
      - One-cycle pulse with the first visit of a rotation that found a slip
+   * - ``status_valid_o``, ``status_group_o``, ``status_o``
+     - out
+     - Pulse at the write-back of a pass in E3 or DS3 mode, its group, and its ``TBL_DESYNC`` word
    * - ``ready_o``
      - out
      - The NCO state RAM has been cleared after reset
@@ -846,7 +885,8 @@ C-3 destuffer
 registers, because the bytes of one TUG-3 are three cycles apart at N = 1. A beat is registered, then destuffed
 and assembled in the next cycle, so the state of a beat is written before the following beat of the same TUG-3
 is read. The mapping of every TUG-3 (``mode_i``, E1 for a TUG-3 without a TU-3) is an input, because the C2
-label is the same for both mappings. Beats of a TUG-3 in E1 mode are dropped. Every beat carries the pointer
+label is the same for both mappings, and ``cpd_desync`` forms it from the group table. Beats of a TUG-3 in E1
+mode are dropped. Every beat carries the pointer
 in force in ``ptr``.
 
 The byte layouts are those of ITU-T G.707, 10.1.2.1 and 10.1.2.2, by C-3 column j (VC-3 column j + 1):
@@ -889,6 +929,50 @@ flops one cycle after the byte completes. Byte b of a TUG-3 is placed in word ``
 published entry of the group's TUG-3 is read through one registered port per lane, so two groups can read
 one store.
 
+Wiring of the groups
+~~~~~~~~~~~~~~~~~~~~
+
+``cpd_desync`` has one ``cpd_desync_c3`` per lane, fed from ``vc3_a_i`` and ``vc3_b_i``, and one
+``cpd_desync_group``, which takes its visits from ``sel_i.valid`` and ``sel_i.e1`` beside the E1 egress.
+
+The destuffing rate of TUG-3 t on a copy is E3 or DS3 when an enabled drop address of that copy, in a group in
+that mode, names t. Otherwise it is E1 and the destuffer drops the beats. The rates are formed from ``grp_i``
+and registered in the cycle after ``tm_i.pos.fs``, which is the first cycle in which ``grp_i`` shows a table
+that flipped at that frame start. The refusals of the group table leave at most one rate per TUG-3 and copy,
+and the assertion ``a_one_rate`` checks this.
+
+A pass of group g is evaluated in the cycle in which ``tm_i.trib_slot`` is 21g. This is ``SNCP_LAT`` cycles
+before ``sel_i`` presents the first visit, and 21 cycles before that visit reaches the port. The mode of the
+pass is taken from ``grp_i`` in that cycle into a register per group (``mode_i`` of the engine), and the two drop
+addresses are taken in the same cycle and carried to the first visit. A pass evaluated after a frame start
+therefore sees a table that flipped at it, and its first visit reaches the port 22 or more cycles after the
+frame start, as the egress bus rule of the interface specification requires. A pass evaluated in the frame
+start cycle or earlier keeps the old mode and addresses to its end.
+
+At the first visit the selection of the pass is formed as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field of ``cpd_group_sel_t``
+     - Value
+   * - ``tug3_a``, ``tug3_b``
+     - 3 x slot + k of the copy A and copy B drop addresses
+   * - ``sel_b``
+     - ``grp_sncp_i[g].sel_b``
+   * - ``squelch``
+     - ``grp_sncp_i[g].squelch``, or the drop address of the selected copy is disabled
+
+``gtb_e3_i`` and ``gtb_ds3_i`` come from a second ``cpd_group_time`` with ``LEAD = DESYNC_GTB_LEAD``, so at a
+first visit they hold the value that ``trib_time_e3`` and ``trib_time_ds3`` show when the visit reaches the
+port. ``au_adj_a_i`` and ``au_adj_b_i`` go to the engine unchanged.
+
+The egress multiplexer works slot by slot. The engine marks every visit of a pass in E3 or DS3 mode as active,
+in the cycle in which the visit reaches the port. An active visit carries the engine's valid, byte and stamp,
+and any other visit carries the E1 egress output, so a group in E1 mode behaves as before. ``slip_o`` is the
+group slip, or the E1 slip of a visit that is not active. Note that the E1 egress goes on visiting the E1s of
+a group in E3 or DS3 mode as their table entries give, and their bytes and slips are discarded.
+
 Testbench
 ~~~~~~~~~
 
@@ -905,7 +989,8 @@ VC-3 after it. The loop settings are those of the E1 testbench (``acq_frames`` =
 share them. Every test checks for every group that each bit leaves once and in order after all-ones, that no
 slip occurs, and the egress rule for every pass (``4,096 - R <= stamp - t0 < 4,096``, one byte per visit from
 the first visit, no due byte held back). Acquisition ends near frame 123, so jitter is measured over every
-32-frame window from frame 124.
+32-frame window from frame 124. The groups inside ``cpd_desync`` are covered by
+``test_desync_groups_beside_e1s`` of the unit testbench (see Verification).
 
 .. list-table::
    :header-rows: 1

@@ -533,14 +533,15 @@ with the RTL byte for byte. The loop settings of the tests are ``acq_frames`` = 
        the credit keeps the loop still: exactly one counted slip, at the model's cycle, a re-centre that skips
        bytes forward and repeats none, and contiguous data on either side.
    * - ``test_desync_groups_beside_e1s``
-     - N = 1, 12 frames
-     - 21 E1s in group 0, an E3 (+20 ppm, TU-3 pointer 300) in group 1 and a DS3 (-20 ppm, pointer 17) in
-       group 2, whose group entries flip at the frame start of frame 1 with their VC-3s arriving from frame 1.
-       Every byte, stamp and slip equal to the E1 model on the E1 slots and to the group loop model
-       (``dv/model/vc3_loop.py``) fed with the model's own destuffer timeline on the group slots, with the
-       E1 path on those slots up to the first pass evaluated after the flip. The group egress rule on every
-       issued byte, the group data against its source once and in order after all-ones, the E1s against
-       their sources, and ``TBL_DESYNC`` entries 21 and 22 against the model's state after the pass.
+     - N = 1, 16 frames
+     - An E3 (+20 ppm, TU-3 pointer 300) in group 0, 21 E1s in group 1 and a DS3 (-20 ppm, pointer 17) in
+       group 2. The group entries flip at the frame start of frame 7, which is the evaluation cycle of a pass
+       of group 0, so that pass stays in E1 mode, and the VC-3s arrive from frame 7. Every byte, stamp and
+       slip equal to the E1 model on the E1 slots and to the group loop model (``dv/model/vc3_loop.py``),
+       fed with the model's own destuffer timeline, on the group slots from the first pass evaluated after
+       the flip. The group egress rule on every issued byte, the group data against its source once and in
+       order after all-ones, the E1s against their sources, and ``TBL_DESYNC`` entries 0 and 1 against the
+       model's state after the pass.
 
 Measured on the small build:
 

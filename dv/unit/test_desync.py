@@ -637,11 +637,14 @@ def test_desync_leak_rates_and_overflow():
 GROUP_VISITS = 21
 GROUP_LATENCY = 13
 GROUP_LEAD = 4096
-# the VC-3s arrive one frame late, so that the TU-3s start after the commit that creates the groups
-GROUP_DELAY = 2430
+# The group table flips at the start of frame 7, in the cycle in which the pass of group 0 is evaluated, so
+# that pass still runs in E1 mode. The VC-3s arrive from the same frame on.
+GROUP_COMMIT_FRAME = 7
+GROUP_DELAY = GROUP_COMMIT_FRAME * 2430
+GROUP_E1S = 1
 GROUP_CASES = (
     # group and TUG-3 k, rate, mode code, time base step, source seed and offset, TU-3 pointer
-    (1, "E3", 1, 11456, 61, 20, 300),
+    (0, "E3", 1, 11456, 61, 20, 300),
     (2, "DS3", 2, 14912, 62, -20, 17),
 )
 
@@ -659,7 +662,7 @@ def group_drop(name, k, seed, ppm, pointer, frames):
     from model.e1 import E1Source as BitSource
     from model.vc3_loop import C3DropChain
     chain = C3DropChain(name, BitSource(seed, ppm), pointer=pointer, k=k, group=k)
-    chain.send(frames + 1)
+    chain.send(frames - GROUP_COMMIT_FRAME + 2)
     chain._destuff()
     chain.beat_cycles = chain.beat_cycles + GROUP_DELAY
     chain.beat_frames = chain.beat_cycles // 2430
@@ -743,25 +746,27 @@ def check_group_bits(rows, chain):
 
 
 def test_desync_groups_beside_e1s():
-    """21 E1s in group 0, an E3 in group 1 and a DS3 in group 2, committed at the start of frame 1.
+    """An E3 in group 0, 21 E1s in group 1 and a DS3 in group 2, committed at the start of frame 7.
 
     Every egress byte, stamp and slip equals the E1 model on the E1 slots and the group loop model on the
-    group slots, every group byte keeps the egress rule, and TBL_DESYNC shows the group's status in entry 21
-    and zero in entry 22.
+    group slots, every group byte keeps the egress rule, and TBL_DESYNC shows the E3's status in entry 0 and
+    zero in entry 1.
     """
-    frames = 12
+    frames = GROUP_COMMIT_FRAME + 9
     stim = Stimulus(1, frames, seed=53)
-    for e1 in range(GROUP_VISITS):
+    e1s = range(GROUP_VISITS * GROUP_E1S, GROUP_VISITS * (GROUP_E1S + 1))
+    for e1 in e1s:
         src = stim.add_source(e1, OFFSETS[e1 % len(OFFSETS)])
         stim.place(0, e1, TuPath(e1=e1, ptr=(e1 * 37) % 140), src)
         stim.place(1, e1, TuPath(e1=e1, ptr=(e1 * 37 + 9) % 140), src)
     sel = stim.selection()
     rst_n = np.ones(stim.cycles, dtype=np.int64)
     rst_n[:4] = 0
-    # the group table flips at the frame start of frame 1 and is seen from the cycle after it
-    grp_at = 2431
+    # the group table flips at the frame start and is seen from the cycle after it
+    grp_at = GROUP_COMMIT_FRAME * stim.frame_cycles + 1
+    assert (grp_at - 1) % 63 == 0, "the pass of group 0 is not evaluated at the frame start"
     vc3 = np.zeros(stim.cycles, dtype=np.int64)
-    extra = [f"+grp_at={grp_at}", "+reg_index=21", "+reg_index2=22"]
+    extra = [f"+grp_at={grp_at}", "+reg_index=0", "+reg_index2=1"]
     chains = {}
     for k, name, mode, step, seed, ppm, pointer in GROUP_CASES:
         chain, cycles, word = group_drop(name, k, seed, ppm, pointer, frames)
@@ -770,7 +775,7 @@ def test_desync_groups_beside_e1s():
         chains[k] = chain
         address = 0x80 | k
         extra += [f"+mode{k}={mode}", f"+addr_a{k}={address}", f"+addr_b{k}={address}"]
-    reg_at = 9 * stim.frame_cycles
+    reg_at = (GROUP_COMMIT_FRAME + 6) * stim.frame_cycles
     out, slips, regs = run_rtl("desync_groups", stim, sel, rst_n, LOOP_CFG, seed=5, reg_at=reg_at, vc3=vc3,
                                extra=extra)
 
@@ -799,8 +804,8 @@ def test_desync_groups_beside_e1s():
 
     # E1s beside the groups, against their sources
     per = egress_by_e1(out)
-    check_port_rules(1, per, range(GROUP_VISITS))
-    for e1 in range(GROUP_VISITS):
+    check_port_rules(1, per, e1s)
+    for e1 in e1s:
         rows = per[e1]
         runs = runs_of(align(rows, source_bytes(stim.sources[e1])))
         assert len(runs) == 1 and runs[0][1] >= len(rows) - 2, f"E1 {e1}: runs {runs[:4]}"
@@ -812,10 +817,10 @@ def test_desync_groups_beside_e1s():
         data = check_group_bits(rows, chains[k])
         report.append(f"{name}: {count} bytes by the egress rule, {data} data bytes in order")
 
-    # the status of group 1 in entry 21, written back 17 cycles after its pass reaches the port
-    assert [(r[1], r[2], r[3]) for r in regs] == [(21, 0, 0), (21, 1, 1), (stim.e1s, 0, 1), (22, 0, 0)], regs
+    # the status of group 0 in entry 0, written back 17 cycles after its pass reaches the port
+    assert [(r[1], r[2], r[3]) for r in regs] == [(0, 0, 0), (0, 1, 1), (stim.e1s, 0, 1), (1, 0, 0)], regs
     first = regs[0][0] - 17
-    assert first in statuses[1], f"status answered at {regs[0][0]}, not after a pass of group 1"
-    assert regs[0][4] == statuses[1][first], f"status {regs[0][4]:#x}, model {statuses[1][first]:#x}"
-    assert regs[3][4] == 0, f"entry 22 reads {regs[3][4]:#x}"
+    assert first in statuses[0], f"status answered at {regs[0][0]}, not after a pass of group 0"
+    assert regs[0][4] == statuses[0][first], f"status {regs[0][4]:#x}, model {statuses[0][first]:#x}"
+    assert regs[3][4] == 0, f"entry 1 reads {regs[3][4]:#x}"
     print(f"{len(rtl)} egress bytes equal to the models; " + "; ".join(report))

@@ -68,6 +68,8 @@ module tb_desync
   int reg_step;
   int reg_index[2];
   int grp_at;
+  int back_at;
+  int back_group;
   int fd_vc3;
   logic [63:0] v_vc3;
   int v[21];
@@ -178,6 +180,8 @@ module tb_desync
     if (!$value$plusargs("reg_index=%d", reg_index[0])) reg_index[0] = 5;
     if (!$value$plusargs("reg_index2=%d", reg_index[1])) reg_index[1] = -1;
     if (!$value$plusargs("grp_at=%d", grp_at)) grp_at = 0;
+    if (!$value$plusargs("back_at=%d", back_at)) back_at = -1;
+    if (!$value$plusargs("back_group=%d", back_group)) back_group = 0;
     grp_cfg = '0;
     for (int g = 0; g < int'(TRIB_GROUPS); g++) begin
       if ($value$plusargs($sformatf("mode%0d=%%d", g), value))
@@ -284,6 +288,7 @@ module tb_desync
         gtb_e3  <= group_time(cyc + 1, GTB_STEP_E3);
         gtb_ds3 <= group_time(cyc + 1, GTB_STEP_DS3);
         if (grp_at == cyc + 1) grp <= grp_cfg;
+        if (back_at == cyc + 1) grp.grp[back_group] <= '0;
         tm      <= time_of(cyc + 1, int'(tm.ttb) + sum / int'(TTB_MOD));
         ttb_acc <= sum % int'(TTB_MOD);
         cyc     <= cyc + 1;

@@ -642,6 +642,8 @@ GROUP_LEAD = 4096
 GROUP_COMMIT_FRAME = 7
 GROUP_DELAY = GROUP_COMMIT_FRAME * 2430
 GROUP_E1S = 1
+# the DS3 group returns to E1 mode at the start of this frame
+GROUP_BACK_FRAME = 13
 GROUP_CASES = (
     # group and TUG-3 k, rate, mode code, time base step, source seed and offset, TU-3 pointer
     (0, "E3", 1, 11456, 61, 20, 300),
@@ -675,8 +677,8 @@ def group_drop(name, k, seed, ppm, pointer, frames):
     return chain, chain.beat_cycles, word
 
 
-def group_model(chain, k, mode, step, first_pass, cycles):
-    """Bytes and status words of the group loop of the model for every pass from FIRST_PASS on.
+def group_model(chain, k, mode, step, first_pass, end):
+    """Bytes and status words of the group loop of the model for every pass from FIRST_PASS up to END.
 
     A pass is presented GROUP_LATENCY cycles ahead of its first visit at the port and takes t at the port.
     The half-frame count of the bench leaves out cycle 0, which falls in the reset.
@@ -686,7 +688,7 @@ def group_model(chain, k, mode, step, first_pass, cycles):
     cfg = DesyncConfig(**LOOP_CFG)
     loop = GroupLoop(cfg)
     out, status = {}, {}
-    for first in range(first_pass, cycles - 2 * GROUP_VISITS, 63):
+    for first in range(first_pass, end, 63):
         presented = first - GROUP_LATENCY
         pub, au = chain._published(presented)
         frame = presented // 2430
@@ -746,11 +748,12 @@ def check_group_bits(rows, chain):
 
 
 def test_desync_groups_beside_e1s():
-    """An E3 in group 0, 21 E1s in group 1 and a DS3 in group 2, committed at the start of frame 7.
+    """An E3 in group 0, 21 E1s in group 1 and a DS3 in group 2, committed at the start of frame 7, and the
+    DS3 group back in E1 mode from frame 13.
 
     Every egress byte, stamp and slip equals the E1 model on the E1 slots and the group loop model on the
     group slots, every group byte keeps the egress rule, and TBL_DESYNC shows the E3's status in entry 0 and
-    zero in entry 1.
+    zero in entry 1. The E1s of the group that returns start new paths.
     """
     frames = GROUP_COMMIT_FRAME + 9
     stim = Stimulus(1, frames, seed=53)
@@ -766,7 +769,8 @@ def test_desync_groups_beside_e1s():
     grp_at = GROUP_COMMIT_FRAME * stim.frame_cycles + 1
     assert (grp_at - 1) % 63 == 0, "the pass of group 0 is not evaluated at the frame start"
     vc3 = np.zeros(stim.cycles, dtype=np.int64)
-    extra = [f"+grp_at={grp_at}", "+reg_index=0", "+reg_index2=1"]
+    back_at = GROUP_BACK_FRAME * stim.frame_cycles + 1
+    extra = [f"+grp_at={grp_at}", "+reg_index=0", "+reg_index2=1", f"+back_at={back_at}", "+back_group=2"]
     chains = {}
     for k, name, mode, step, seed, ppm, pointer in GROUP_CASES:
         chain, cycles, word = group_drop(name, k, seed, ppm, pointer, frames)
@@ -784,18 +788,33 @@ def test_desync_groups_beside_e1s():
     expected = {(c, e): (d, s) for c, e, d, s, _ in model_out}
     group_rows = {}
     statuses = {}
+    last = stim.cycles - 2 * GROUP_VISITS
+    back = {}
     for k, name, mode, step, seed, ppm, pointer in GROUP_CASES:
         first_pass = grp_at + 21 + (GROUP_VISITS * (k + 1) - grp_at - 21) % 63
-        for first in range(first_pass, stim.cycles + 63, 63):
+        end = last
+        if k == 2:
+            end = back_at + 21 + (GROUP_VISITS * (k + 1) - back_at - 21) % 63
+            back[k] = end
+        for first in range(first_pass, stim.cycles + 63 if k != 2 else end, 63):
             for visit in range(GROUP_VISITS):
                 expected.pop((first + visit, GROUP_VISITS * k + visit), None)
-        model, status = group_model(chains[k], k, mode, step, first_pass, stim.cycles)
+        model, status = group_model(chains[k], k, mode, step, first_pass, end)
         expected.update(model)
         statuses[k] = status
         group_rows[k] = (first_pass, sorted((c, e, d, s) for c, e, d, s, _ in out
-                                            if e // GROUP_VISITS == k and c >= first_pass))
-    last = stim.cycles - 2 * GROUP_VISITS
-    rtl = {(c, e): (d, s) for c, e, d, s, _ in out if c < last}
+                                            if e // GROUP_VISITS == k and first_pass <= c < end))
+
+    # after the return the E1 model's E1s of that group have run on, while the unit starts them afresh
+    restarted = {}
+    for k, first in back.items():
+        for key in [key for key in expected if key[0] >= first and key[1] // GROUP_VISITS == k]:
+            del expected[key]
+        for c, e, d, s, t in out:
+            if c >= first and e // GROUP_VISITS == k:
+                restarted.setdefault(e, []).append((c, d, s, t))
+    rtl = {(c, e): (d, s) for c, e, d, s, _ in out
+           if c < last and not any(c >= first and e // GROUP_VISITS == k for k, first in back.items())}
     expected = {key: v for key, v in expected.items() if key[0] < last}
     diff = sorted(key for key in set(expected) | set(rtl) if expected.get(key) != rtl.get(key))
     assert not diff, (f"{len(diff)} egress differences, first "
@@ -809,6 +828,18 @@ def test_desync_groups_beside_e1s():
         rows = per[e1]
         runs = runs_of(align(rows, source_bytes(stim.sources[e1])))
         assert len(runs) == 1 and runs[0][1] >= len(rows) - 2, f"E1 {e1}: runs {runs[:4]}"
+
+    # a path start sets T to t + 511 with t the TTB 7 cycles before the port, then all-ones at 128 a byte
+    check_port_rules(1, restarted, restarted)
+    for k, first in back.items():
+        for e in range(GROUP_VISITS * k, GROUP_VISITS * (k + 1)):
+            rows = restarted[e]
+            c0, _, s0, _ = rows[0]
+            assert c0 == first + e % GROUP_VISITS, f"E1 {e}: first byte at {c0} after the return at {first}"
+            assert s0 == (stim.ttb_int(c0 - 7) + 511) & 0xFFFF, f"E1 {e}: no path start after the return"
+            assert all(d == 0xFF for _, d, _, _ in rows), f"E1 {e}: data after the return"
+            steps = np.diff([s for _, _, s, _ in rows]) & 0xFFFF
+            assert np.all(steps == 128), f"E1 {e}: all-ones not at 128 a byte"
 
     report = []
     for k, name, mode, step, seed, ppm, pointer in GROUP_CASES:

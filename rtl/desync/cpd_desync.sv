@@ -36,28 +36,30 @@ module cpd_desync
   localparam int unsigned STORE_AW = E1_W + 2;
   localparam int unsigned VISITS = TRIB_GROUP_SLOTS;
 
-  logic                             pub_re;
-  tpos_t                            pub_a_raddr;
-  tpos_t                            pub_b_raddr;
-  cpd_desync_pub_t                  pub_a;
-  cpd_desync_pub_t                  pub_b;
-  logic                             store_a_re;
-  logic                             store_b_re;
-  logic            [  STORE_AW-1:0] store_a_raddr;
-  logic            [  STORE_AW-1:0] store_b_raddr;
-  logic            [          63:0] store_a;
-  logic            [          63:0] store_b;
-  logic                             ready_a;
-  logic                             ready_b;
-  logic                             ready_egress;
-  logic                             visit;
-  e1_t                              visit_e1;
-  logic            [REG_DATA_W-1:0] visit_status;
-  e1_t                              e1_slot;
-  logic                             e1_valid;
-  byte_t                            e1_data;
-  stamp_t                           e1_stamp;
-  logic                             e1_slip;
+  logic                              pub_re;
+  tpos_t                             pub_a_raddr;
+  tpos_t                             pub_b_raddr;
+  cpd_desync_pub_t                   pub_a;
+  cpd_desync_pub_t                   pub_b;
+  logic                              store_a_re;
+  logic                              store_b_re;
+  logic            [   STORE_AW-1:0] store_a_raddr;
+  logic            [   STORE_AW-1:0] store_b_raddr;
+  logic            [           63:0] store_a;
+  logic            [           63:0] store_b;
+  logic                              ready_a;
+  logic                              ready_b;
+  logic                              ready_egress;
+  logic                              visit;
+  e1_t                               visit_e1;
+  logic            [ REG_DATA_W-1:0] visit_status;
+  e1_t                               e1_slot;
+  logic                              e1_valid;
+  byte_t                             e1_data;
+  stamp_t                            e1_stamp;
+  logic                              e1_slip;
+
+  logic            [TRIB_GROUPS-1:0] group_park;
 
   // destuffers
   cpd_desync_destuff #(
@@ -103,6 +105,7 @@ module cpd_desync
       .cfg_i          (cfg_i),
       .tm_i           (tm_i),
       .sel_i          (sel_i),
+      .park_i         (group_park),
       .pub_re_o       (pub_re),
       .pub_a_raddr_o  (pub_a_raddr),
       .pub_b_raddr_o  (pub_b_raddr),
@@ -232,6 +235,10 @@ module cpd_desync
     end else if (eval_w) begin
       group_mode_q[eval_group_w] <= grp_i.grp[eval_group_w].mode;
     end
+  end
+
+  always_comb begin
+    for (int g = 0; g < int'(TRIB_GROUPS); g++) group_park[g] = group_mode_q[g] != TRIB_E1;
   end
 
   // drop addresses of the pass, carried to its first visit

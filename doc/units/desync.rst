@@ -536,12 +536,13 @@ with the RTL byte for byte. The loop settings of the tests are ``acq_frames`` = 
      - N = 1, 16 frames
      - An E3 (+20 ppm, TU-3 pointer 300) in group 0, 21 E1s in group 1 and a DS3 (-20 ppm, pointer 17) in
        group 2. The group entries flip at the frame start of frame 7, which is the evaluation cycle of a pass
-       of group 0, so that pass stays in E1 mode, and the VC-3s arrive from frame 7. Every byte, stamp and
-       slip equal to the E1 model on the E1 slots and to the group loop model (``dv/model/vc3_loop.py``),
-       fed with the model's own destuffer timeline, on the group slots from the first pass evaluated after
-       the flip. The group egress rule on every issued byte, the group data against its source once and in
-       order after all-ones, the E1s against their sources, and ``TBL_DESYNC`` entries 0 and 1 against the
-       model's state after the pass.
+       of group 0, so that pass stays in E1 mode, and the VC-3s arrive from frame 7. Group 2 returns to E1
+       mode at frame 13. Every byte, stamp and slip equal to the E1 model on the E1 slots and to the group
+       loop model (``dv/model/vc3_loop.py``), fed with the model's own destuffer timeline, on the group slots
+       from the first pass evaluated after the flip. The group egress rule on every issued byte, the group
+       data against its source once and in order after all-ones, the E1s against their sources, a path start
+       of every E1 of group 2 at its first visit after the return, and ``TBL_DESYNC`` entries 0 and 1
+       against the model's state after the pass.
 
 Measured on the small build:
 
@@ -971,8 +972,13 @@ port. ``au_adj_a_i`` and ``au_adj_b_i`` go to the engine unchanged.
 The egress multiplexer works slot by slot. The engine marks every visit of a pass in E3 or DS3 mode as active,
 in the cycle in which the visit reaches the port. An active visit carries the engine's valid, byte and stamp,
 and any other visit carries the E1 egress output, so a group in E1 mode behaves as before. ``slip_o`` is the
-group slip, or the E1 slip of a visit that is not active. Note that the E1 egress goes on visiting the E1s of
-a group in E3 or DS3 mode as their table entries give, and their bytes and slips are discarded.
+group slip, or the E1 slip of a visit that is not active.
+
+The E1 egress goes on visiting the E1s of a group in E3 or DS3 mode, and their bytes and slips are discarded.
+Their NCO state is written back as the reset value (``park_i`` of ``cpd_desync_egress``, from the mode of the
+pass), so each E1 begins with a path start (step 1) at its first visit after the group returns to E1 mode.
+The mode of a pass cannot change between an E1 visit and its write-back, because the next evaluation of the
+group comes 63 x N - 28 cycles after the last visit, which is longer than the egress pipeline.
 
 Testbench
 ~~~~~~~~~

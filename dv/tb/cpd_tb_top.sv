@@ -427,6 +427,8 @@ module cpd_tb_top
   logic [E1_W-1:0] egress_slot_last = '0;
   logic egress_slot_ok;
   logic [15:0] egress_lead;
+  // groups whose egress stamps are on an E3 or DS3 time base, set by the testbench
+  logic [3*N-1:0] egress_group_mask = '0;
   logic [REG_ADDR_W-1:0] paddr_last = '0;
   logic pwrite_last = 1'b0;
   logic [REG_DATA_W-1:0] pwdata_last = '0;
@@ -460,7 +462,8 @@ module cpd_tb_top
   else $error("egress slot %0d after %0d", trib_out_slot, egress_slot_last);
 
   egress_stamp_lead :
-  assert property (@(posedge tx_clk) tx_up_cycles == '1 && trib_out_valid |->
+  assert property (@(posedge tx_clk) tx_up_cycles == '1 && trib_out_valid &&
+                   !egress_group_mask[32'(trib_out_slot) / 21] |->
                    egress_lead >= 16'd384 && egress_lead < 16'd512)
   else $error("egress stamp lead %0d outside 384..511", egress_lead);
 

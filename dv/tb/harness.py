@@ -170,10 +170,16 @@ class Harness:
 
     # tributary ingress
 
-    def play_ingress(self, sources, seed=1, lead=64):
-        """Start the ingress bus carrying the given E1 sources (position -> E1Source)."""
+    def play_ingress(self, sources, seed=1, lead=64, scheduler=None):
+        """Start the ingress bus carrying the given E1 sources (position -> E1Source).
+
+        scheduler, if given, makes the bus contents in place of the E1 scheduler from the start cycle.
+        """
         start = self.cycle() + lead
-        self.ingress = IngressScheduler(self.n, self.ttb, sources, start, seed=seed)
+        if scheduler is None:
+            self.ingress = IngressScheduler(self.n, self.ttb, sources, start, seed=seed)
+        else:
+            self.ingress = scheduler(start)
         self.ingress_start = start
         self.ingress_faults = {}
         self.stop("ingress")

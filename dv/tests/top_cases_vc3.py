@@ -1,0 +1,291 @@
+import os
+import sys
+from pathlib import Path
+
+import numpy as np
+import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
+
+DV = Path(__file__).resolve().parents[1]
+sys.path.insert(0, str(DV))
+sys.path.insert(0, str(DV / "tb"))
+
+from harness import Harness  # noqa: E402
+from model import BitShifter, E1Source  # noqa: E402
+from model.sdh import Geometry, trace_frame  # noqa: E402
+from model.vc3 import MAPPINGS, C3Builder, Tu3Placer, Tu3Receiver, Vc3StmBuilder, Vc3StmParser  # noqa: E402
+from model.vc3_bus import GTB_MOD, GTB_STEP  # noqa: E402
+from top_cases import bring_up, check_bits, check_tu12, check_tx_line  # noqa: E402
+import vc3_sim  # noqa: E402
+from vc3_sim import (  # noqa: E402
+    GroupTimes, RecordingReceiver, ScriptedVc3, Vc3Counters, check_add_tu3, check_frame_for_frame, check_in_order,
+    check_sink, cumulative, expect_trace, g1_rei, group_sink, mask_groups, parse_tx_vc3, play_mixed_ingress,
+    set_up_group, stuff_errors,
+)
+
+N = int(os.environ.get("CPD_N", "1"))
+GEO = Geometry(N)
+FC = GEO.frame_bytes
+
+# group 0 carries an E3 in TUG-3 0, group 1 a DS3 in TUG-3 1, and group 2 keeps its 21 E1s in TUG-3 2
+GROUPS = {0: "E3", 1: "DS3"}
+E1_GROUP = 2
+E1S = list(range(21 * E1_GROUP, 21 * E1_GROUP + 21))
+TRACES = {0: trace_frame("CPD E3 G0"), 1: trace_frame("CPD DS3 G1")}
+LINE_POINTERS = {0: 300, 1: 10}
+
+
+def tributary_ppm():
+    return float(cocotb.plusargs.get("vc3_ppm", 0))
+
+
+def group_sources(seed, ppm):
+    return {g: E1Source(seed * 101 + g, ppm) for g in GROUPS}
+
+
+def e1_group_sources(seed, ppm):
+    return {e: E1Source(seed * 10007 + e, ppm) for e in E1S}
+
+
+async def configure(h, host, add=True, drop=True, traces=True):
+    mask_groups(h.dut, GROUPS)
+    for g, mode in GROUPS.items():
+        await set_up_group(host, g, mode, add=add, drop=drop, trace=TRACES[g] if traces and add else None)
+    await host.commit()
+    return h.cycle()
+
+
+async def group_times(h):
+    times = GroupTimes(N)
+    await times.learn(h.dut)
+    return times
+
+
+# time bases
+
+async def sample_bases(dut, cycles, release_at=None):
+    """trib_time_e3 and trib_time_ds3 after each of cycles edges, tx_rst_n released after edge release_at."""
+    seen = []
+    for edge in range(cycles):
+        await RisingEdge(dut.tx_clk)
+        if edge == release_at:
+            dut.tx_rst_n.value = 1
+        await ReadOnly()
+        seen.append((int(dut.tx_rst_n.value), int(dut.trib_time_e3.value), int(dut.trib_time_ds3.value)))
+    return seen
+
+
+def check_bases(seen, release_at, name):
+    """Zero up to cycle 0, the second edge after the release, then the exact expressions of the spec."""
+    zero = release_at + 2
+    for edge, (_, e3, ds3) in enumerate(seen):
+        n = max(edge - zero, 0)
+        expected = (GTB_STEP["E3"] * n // (GTB_MOD * N) % 65536, GTB_STEP["DS3"] * n // (GTB_MOD * N) % 65536)
+        assert (e3, ds3) == expected, (f"{name}: cycle {edge - zero} after the release, e3 {e3} ds3 {ds3}, "
+                                       f"expected {expected}")
+
+
+@cocotb.test()
+async def group_time_bases(dut):
+    """Both group time bases from the transmit reset over several wraps, and again after a reset mid-run."""
+    h = Harness(dut, N)
+    await h.start_clocks()
+    dut.rx_w_rst_n.value = 1
+    dut.rx_e_rst_n.value = 1
+    cycles = 3 * FC + 500
+    seen = await sample_bases(dut, cycles, release_at=5)
+    assert all(e3 == 0 and ds3 == 0 for rst, e3, ds3 in seen[:6]), "time bases not zero during the reset"
+    check_bases(seen, 5, "after power-up reset")
+    wraps = [GTB_STEP[name] * (cycles - 7) // (GTB_MOD * N) // 65536 for name in ("E3", "DS3")]
+    assert min(wraps) >= 2, f"only {wraps} wraps seen"
+
+    # a reset in mid-run, with a time base far from zero
+    await h.cycles(1234)
+    await RisingEdge(dut.tx_clk)
+    dut.tx_rst_n.value = 0
+    held = await sample_bases(dut, 40)
+    assert all(e3 == 0 and ds3 == 0 for _, e3, ds3 in held), "time bases not held at zero in the reset"
+    seen = await sample_bases(dut, 2 * FC, release_at=3)
+    check_bases(seen, 3, "after a reset in mid-run")
+
+    # the origin fit used by the other cases agrees
+    times = await group_times(h)
+    assert times.origin is not None
+    dut._log.info(f"group time bases exact over {wraps[0]} E3 and {wraps[1]} DS3 wraps and through a reset")
+
+
+# add path
+
+@cocotb.test()
+async def add_path(dut):
+    """An E3 and a DS3 group mapped into TU-3s of the transmit VC-4, beside 21 E1s, all bit-exact."""
+    ppm = tributary_ppm()
+    h, apb, host = await bring_up(dut)
+    times = await group_times(h)
+    h.start_capture(keep_egress=False)
+    await h.run_frames(2)
+    await configure(h, host, add=True, drop=False)
+    sources = group_sources(3, ppm)
+    e1s = e1_group_sources(3, ppm)
+    play_mixed_ingress(h, e1s, {g: (GROUPS[g], sources[g]) for g in GROUPS}, times, seed=5)
+    frames = 60
+    await h.run_frames(frames)
+    h.stop()
+
+    for port in ("w", "e"):
+        receivers = {(0, g): RecordingReceiver(MAPPINGS[GROUPS[g]], expected_j1=TRACES[g]) for g in GROUPS}
+        parser = parse_tx_vc3(h, port, receivers, positions=E1S)
+        check_tx_line(parser, port, j0=0)
+        check_tu12(parser, port, E1S)
+        for e in E1S:
+            check_bits(parser.e1_bits(e), e1s[e], f"E1 {e} on tx_{port}", (frames - 24) * 256)
+        for (_, g), receiver in parser.tu3.items():
+            name = f"{GROUPS[g]} group {g} on tx_{port}"
+            first = check_add_tu3(receiver, name, TRACES[g], g1=[0] * len(receiver.tug3s))
+            mapping = MAPPINGS[GROUPS[g]]
+            result = check_in_order(receiver.parser.bits(), sources[g], name, (frames - 12) * mapping.fixed_bits,
+                                    search=(frames + 8) * mapping.capacity[1])
+            dut._log.info(f"{name}: TU-3 from frame {first}, {result[2]} bits in order from source bit {result[1]}")
+
+
+# drop path
+
+def drop_lines(seed, ppm):
+    """West and east lines, each with the E3 and DS3 TU-3s and the E1s, B3 errors and far-end REI scripted."""
+    lines = {}
+    for port, offset in (("w", 0), ("e", 1)):
+        sources = group_sources(seed, ppm)
+        e1s = e1_group_sources(seed, ppm)
+        tu3s = {}
+        for g, name in GROUPS.items():
+            rng = np.random.default_rng(seed + 10 * g + offset)
+            numbers = list(range(30 + 2 * g + offset, 96, 5))
+            rei = {int(n): int(rng.integers(1, 16)) for n in range(33 + g + offset, 96, 7)}
+            vc3 = ScriptedVc3(C3Builder(MAPPINGS[name], sources[g]), rei=rei,
+                              j1_text=f"CPD {name} {port.upper()}")
+            vc3.errors = stuff_errors(MAPPINGS[name], numbers, seed + 3 * g + offset)
+            tu3s[(0, g)] = Tu3Placer(vc3, LINE_POINTERS[g] + 17 * offset, ndf=True)
+        builder = Vc3StmBuilder(N, e1s, tu3s, npi=True, j0_text=f"CPD {port.upper()}")
+        lines[port] = (builder, sources, e1s)
+    return lines
+
+
+def model_counts(h, port):
+    receivers = {(0, g): Tu3Receiver(MAPPINGS[GROUPS[g]]) for g in GROUPS}
+    parser = Vc3StmParser(N, receivers)
+    for frame in h.sent[port]:
+        parser.frame(frame)
+    return receivers
+
+
+def check_counts(counters, models, name):
+    for (lane, t), reads in counters.reads.items():
+        receiver = models["we"[lane]][(0, t)]
+        where = f"{name} lane {'AB'[lane]} TUG-3 {t}"
+        b3 = check_frame_for_frame([r[1] for r in reads], cumulative(receiver.monitor.b3_errors), f"{where} B3")
+        rei = check_frame_for_frame([r[2] for r in reads], cumulative(receiver.monitor.rei), f"{where} REI")
+        yield where, b3, rei, reads[-1][1:]
+
+
+@cocotb.test()
+async def drop_path(dut):
+    """E3 and DS3 TU-3s on both lines at line clock offsets, the group egress bit-exact, B3 and REI counted."""
+    ppm = tributary_ppm()
+    h, apb, host = await bring_up(dut, rx_w_ppm=20.0, rx_e_ppm=-20.0)
+    times = await group_times(h)
+    lines = drop_lines(17, ppm)
+    h.play_line("w", lines["w"][0], BitShifter(3))
+    h.play_line("e", lines["e"][0], BitShifter(5))
+    for g, name in GROUPS.items():
+        await expect_trace_lanes(host, g, name)
+    h.start_capture()
+    await configure(h, host, add=True, drop=True)
+    start = h.cycle()
+    counters = Vc3Counters(host, [(lane, t) for lane in (0, 1) for t in GROUPS])
+    frames = 110
+    await counters.poll(h, frames)
+    h.stop()
+
+    # egress of both groups and of the E1s, against copy A (west)
+    _, sources, e1s = lines["w"]
+    for g, name in GROUPS.items():
+        sink = group_sink(h, g, sources[g], times[name], from_cycle=start + 2 * 63 * N)
+        mapping = MAPPINGS[name]
+        result = check_sink(sink, f"{name} group {g} egress", (frames - 50) * mapping.fixed_bits,
+                            search=(frames + 40) * mapping.capacity[1])
+        dut._log.info(f"{name} group {g}: {result[2]} bits in order, {len(sink.records)} bytes")
+    for e in E1S:
+        _, data, _ = h.egress_bytes(e)
+        check_bits(np.unpackbits(data.astype(np.uint8)), e1s[e], f"egress E1 {e}", (frames - 50) * 256)
+
+    # B3 and received REI counts of both lanes, frame for frame
+    models = {port: model_counts(h, port) for port in "we"}
+    for where, b3, rei, last in check_counts(counters, models, "drop"):
+        dut._log.info(f"{where}: B3 and REI counts follow the model at offsets {b3} and {rei}, last {last}")
+
+    # G1 of the add VC-3s reports copy A's B3 errors and no RDI
+    tx = {(0, g): RecordingReceiver(MAPPINGS[GROUPS[g]], expected_j1=TRACES[g]) for g in GROUPS}
+    parse_tx_vc3(h, "w", tx)
+    for g, name in GROUPS.items():
+        receiver = tx[(0, g)]
+        first = check_add_tu3(receiver, f"{name} group {g} on tx_w", TRACES[g])
+        sent = [r for r in g1_rei(receiver, first + 1) if r]
+        errors = [e for e in models["w"][(0, g)].monitor.b3_errors if e]
+        assert sent == errors, f"{name} group {g}: G1 REI sent {sent}, copy A B3 errors {errors}"
+        rdi = [int(f[3, 1]) >> 3 & 1 for f in receiver.tug3s[-30:]]
+        assert not any(rdi), f"{name} group {g}: G1 RDI in the last frames {rdi}"
+
+
+async def expect_trace_lanes(host, t, name):
+    for lane, port in enumerate("we"):
+        trace = trace_frame(f"CPD {name} {port.upper()}")
+        for index, byte in enumerate(trace):
+            await vc3_sim.write_table(host, vc3_sim.TBL_VC3_J1_EXP, lane * vc3_sim.LANE_BIT + 64 * t + index, byte,
+                                      f"lane {lane} TUG-3 {t} J1")
+
+
+# loop
+
+@cocotb.test()
+async def loop(dut):
+    """Add looped to drop through the block: E3, DS3 and E1s out at the egress bit-exact."""
+    ppm = tributary_ppm()
+    h, apb, host = await bring_up(dut, loop=True, loop_delay=301, loop_shift=3,
+                                  rx_w_phase_fs=7777000 // N, rx_e_phase_fs=20000000 // N)
+    times = await group_times(h)
+    for g in GROUPS:
+        await expect_trace(host, g, TRACES[g])
+    h.start_capture()
+    start = await configure(h, host, add=True, drop=True)
+    sources = group_sources(41, ppm)
+    e1s = e1_group_sources(41, ppm)
+    play_mixed_ingress(h, e1s, {g: (GROUPS[g], sources[g]) for g in GROUPS}, times, seed=9)
+    counters = Vc3Counters(host, [(lane, t) for lane in (0, 1) for t in GROUPS])
+    frames = 100
+    await counters.poll(h, frames)
+    h.stop()
+
+    for g, name in GROUPS.items():
+        sink = group_sink(h, g, sources[g], times[name], from_cycle=start + 2 * 63 * N)
+        mapping = MAPPINGS[name]
+        result = check_sink(sink, f"looped {name} group {g}", (frames - 50) * mapping.fixed_bits,
+                            search=(frames + 40) * mapping.capacity[1])
+        ptp, step = sink.phase(result, start + (frames - 40) * FC)
+        dut._log.info(f"looped {name} group {g}: {result[2]} bits in order, phase {ptp:.3f} UI p-p over 32 frames, "
+                      f"largest step {step:.3f} UI")
+    for e in E1S:
+        _, data, _ = h.egress_bytes(e)
+        check_bits(np.unpackbits(data.astype(np.uint8)), e1s[e], f"looped E1 {e}", (frames - 60) * 256)
+
+    # the looped line is the transmitted one, so the model counts come from the transmit stream
+    tx = {(0, g): RecordingReceiver(MAPPINGS[GROUPS[g]], expected_j1=TRACES[g]) for g in GROUPS}
+    parser = parse_tx_vc3(h, "w", tx, positions=E1S)
+    check_tu12(parser, "w", E1S)
+    for g, name in GROUPS.items():
+        receiver = tx[(0, g)]
+        check_add_tu3(receiver, f"looped {name} group {g} on tx_w", TRACES[g])
+        late = [int(f[3, 1]) for f in receiver.tug3s[-30:]]
+        assert not any(late), f"looped {name} group {g}: G1 in the last frames {late}"
+    models = {port: tx for port in "we"}
+    for where, b3, rei, last in check_counts(counters, models, "loop"):
+        dut._log.info(f"{where}: B3 and REI counts follow the model at offsets {b3} and {rei}, last {last}")

@@ -14,3 +14,152 @@ def test_group_time_bases():
 @pytest.mark.parametrize("case, frames", CASES)
 def test_small(case, frames, ppm):
     top_sim.run(case, n=1, seed=OFFSETS[ppm], frames=frames, plusargs=[f"+vc3_ppm={ppm}"], module="top_cases_vc3")
+
+
+# the driver and sink of top_cases_vc3 against the model alone, without the block
+
+import numpy as np  # noqa: E402
+
+import vc3_sim  # noqa: E402
+from model import E1Source, TtbModel, match_stream  # noqa: E402
+from model.sdh import trace_frame  # noqa: E402
+from model.vc3 import E3, DS3, C3Builder, Tu3Placer, Vc3Source, Vc3StmBuilder, Vc3StmParser  # noqa: E402
+from model.vc3_bus import GroupBus, GroupEgress, GroupTimeBase, ingress_faults  # noqa: E402
+
+FRAME = 2430
+
+
+class _Capture:
+    """Stands in for the harness: n, e1s and captured egress frames."""
+
+    def __init__(self, records, frames, slot_origin=0):
+        self.n = 1
+        self.e1s = 63
+        self.tx_frames = []
+        for number in range(frames):
+            base = number * FRAME
+            cycles = base + np.arange(FRAME)
+            frame = {"base": base, "slot": (cycles - slot_origin) % 63, "valid": np.zeros(FRAME, bool),
+                     "data": np.zeros(FRAME, np.uint8), "stamp": np.zeros(FRAME, np.int64)}
+            for cycle, data, stamp in records:
+                if base <= cycle < base + FRAME:
+                    frame["valid"][cycle - base] = True
+                    frame["data"][cycle - base] = data
+                    frame["stamp"][cycle - base] = stamp
+            self.tx_frames.append(frame)
+
+
+def test_time_base_fit_finds_the_origin():
+    for origin in (0, 5, 123457):
+        bases = {name: GroupTimeBase(name, 1, origin) for name in ("E3", "DS3")}
+        seen = [(c, bases["E3"].value_of(c), bases["DS3"].value_of(c)) for c in range(origin + 300000, origin + 300064)]
+        times = vc3_sim.GroupTimes(1)
+        times.fit(seen)
+        assert times.origin == origin
+    seen[10] = (seen[10][0], seen[10][1] + 1, seen[10][2])
+    with pytest.raises(AssertionError):
+        vc3_sim.GroupTimes(1).fit(seen)
+
+
+def test_mixed_ingress_keeps_the_group_rule():
+    times = vc3_sim.GroupTimes(1)
+    times.origin = 40
+    times.bases = {name: GroupTimeBase(name, 1, 40) for name in ("E3", "DS3")}
+    ttb = TtbModel(1)
+    ttb.observe(0, 0)
+    e1s = {e: E1Source(e, 0) for e in range(42, 63)}
+    sources = {0: E1Source(1, 20), 1: E1Source(2, -20)}
+    ingress = vc3_sim.MixedIngress(1, ttb, e1s, {0: ("E3", sources[0]), 1: ("DS3", sources[1])}, times, 1000, seed=3)
+    slots, valid, data, stamps = [], [], [], []
+    for first in range(1000, 1000 + 8 * FRAME, FRAME):
+        s, v, d, t = ingress.fill(first, FRAME)
+        slots.append(s.copy())
+        valid.append(v.copy())
+        data.append(d.copy())
+        stamps.append(t.copy())
+    slots, valid, data, stamps = (np.concatenate(x) for x in (slots, valid, data, stamps))
+    cycles = 1000 + np.arange(slots.size)
+    bus = GroupBus(1)
+    for g, name in ((0, "E3"), (1, "DS3")):
+        hit = np.flatnonzero(valid.astype(bool) & (slots // 21 == g))
+        records = [(int(cycles[i]), int(stamps[i])) for i in hit]
+        assert len(records) > 8 * (110 if g == 0 else 140)
+        lane = ingress.groups[g].lane
+        faults = ingress_faults(records, [int(data[i]) for i in hit], sources[g], lane.start, times[name], bus, g)
+        assert faults == []
+    assert valid[slots // 21 == 2].sum() > 8 * 21 * 30
+
+
+def test_add_checks_pass_the_model_tu3_and_catch_faults():
+    trace = trace_frame("CPD E3 G0")
+    source = E1Source(7, 20)
+
+    # the add side as specified, each whole VC-3 in its own frame behind the pointer 595
+    def add_side():
+        vc3 = Vc3Source(C3Builder(E3, source), j1_text="CPD E3 G0")
+        frames = [np.zeros((9, 86), np.uint8) for _ in range(3)]
+        for number in range(30):
+            tug3 = np.zeros((9, 86), np.uint8)
+            tug3[:3, 0] = (0x9A if number == 0 else 0x6A, 0x53, 0x00)
+            tug3[:, 1:] = vc3.next().reshape(9, 85)
+            frames.append(tug3)
+        return [f.reshape(-1) for f in frames]
+
+    def receiver(fault=None):
+        r = vc3_sim.RecordingReceiver(E3, expected_j1=trace)
+        for number, tug3 in enumerate(add_side()):
+            tug3 = tug3.copy()
+            if fault is not None and number == 12:
+                tug3[fault] ^= 0x01
+            r.frame(tug3)
+        return r
+
+    good = receiver()
+    assert vc3_sim.check_add_tu3(good, "model", trace, g1=[0] * 33) == 3
+    vc3_sim.check_in_order(good.parser.bits(), source, "model", 25 * E3.fixed_bits, 40 * 4400)
+    for fault in (2 * 86, 5 * 86, 1 * 86 + 1, 3 * 86 + 1, 6 * 86 + 1, 0, 7 * 86 + 40):
+        with pytest.raises(AssertionError):
+            vc3_sim.check_add_tu3(receiver(fault), "model", trace, g1=[0] * 33)
+
+
+def test_sink_and_counts_on_a_model_drop():
+    source = E1Source(9, 20)
+    vc3 = vc3_sim.ScriptedVc3(C3Builder(DS3, source), rei={20: 3, 27: 12, 31: 8}, j1_text="CPD DS3 W")
+    vc3.errors = vc3_sim.stuff_errors(DS3, range(15, 40, 4), 5)
+    line = Vc3StmBuilder(1, {}, {(0, 1): Tu3Placer(vc3, 10, ndf=True)}, npi=True)
+    receiver = vc3_sim.RecordingReceiver(DS3)
+    parser = Vc3StmParser(1, {(0, 1): receiver})
+    for _ in range(48):
+        parser.frame(line.next_frame())
+
+    # stuff errors reach B3 and leave every tributary bit as sent
+    errors = [e for e in receiver.monitor.b3_errors if e]
+    assert len(errors) == 7 and all(1 <= e <= 8 for e in errors)
+    assert [r for r in receiver.monitor.rei if r] == [3, 8]
+    bits = vc3_sim.strip_ones(receiver.parser.bits())
+    assert match_stream(bits, source, 8 * 6000)[3] is None
+
+    # counts read once a frame, one read on the frame of an update
+    model = vc3_sim.cumulative(receiver.monitor.b3_errors)
+    reads = [int(model[i + 4]) for i in range(36)]
+    reads[17] = int(model[17 + 5])
+    assert vc3_sim.check_frame_for_frame(reads, model, "model") == 4
+    reads[30] += 1
+    with pytest.raises(AssertionError):
+        vc3_sim.check_frame_for_frame(reads, model, "model")
+
+    # egress by the rule from ideal stamps, found by the sink in a capture
+    timebase = GroupTimeBase("DS3", 1, 11)
+    bus = GroupBus(1, slot_origin=5)
+    egress = GroupEgress(timebase, bus, 1)
+    data = np.packbits(bits[:bits.size // 8 * 8])
+    anchor = float(timebase.time(2 * FRAME)) + 3000
+    stamps = np.floor(anchor + 8 * np.arange(data.size) * 16 / float(source.rate)).astype(np.int64)
+    egress.run(data, stamps, 2 * FRAME, 40 * FRAME)
+    capture = _Capture(egress.records, 44, slot_origin=5)
+    sink = vc3_sim.group_sink(capture, 1, source, timebase)
+    assert vc3_sim.check_sink(sink, "model", 30 * DS3.fixed_bits, 8 * 6000)[3] is None
+    late = [(c, d, (s + 2400) % 65536) if i == 300 else (c, d, s) for i, (c, d, s) in enumerate(egress.records)]
+    with pytest.raises(AssertionError):
+        vc3_sim.check_sink(vc3_sim.group_sink(_Capture(late, 44, slot_origin=5), 1, source, timebase), "model",
+                           0, 8 * 6000)

@@ -19,7 +19,7 @@ from top_cases import bring_up, check_bits, check_tu12, check_tx_line  # noqa: E
 import vc3_sim  # noqa: E402
 from vc3_sim import (  # noqa: E402
     GroupTimes, RecordingReceiver, ScriptedVc3, Vc3Counters, check_add_tu3, check_frame_for_frame, check_in_order,
-    check_sink, cumulative, expect_trace, g1_rei, group_sink, mask_groups, parse_tx_vc3, play_mixed_ingress,
+    check_sink, check_vc3_status, cumulative, vc3_status, expect_trace, g1_rei, group_sink, mask_groups, parse_tx_vc3, play_mixed_ingress,
     set_up_group, stuff_errors,
 )
 
@@ -204,19 +204,28 @@ async def drop_path(dut):
     counters = Vc3Counters(host, [(lane, t) for lane in (0, 1) for t in GROUPS])
     frames = 110
     await counters.poll(h, frames)
+
+    # interpreter and path monitor of both lanes, while the lines still play
+    status = []
+    for g, name in GROUPS.items():
+        for lane in (0, 1):
+            status.append(await vc3_status(host, lane, g, LINE_POINTERS[g] + 17 * lane, f"{name} lane {'AB'[lane]}"))
     h.stop()
 
-    # egress of both groups and of the E1s, against copy A (west)
+    # egress of the E1s and of both groups, against copy A (west)
     _, sources, e1s = lines["w"]
+    for e in E1S:
+        _, data, _ = h.egress_bytes(e)
+        check_bits(np.unpackbits(data.astype(np.uint8)), e1s[e], f"egress E1 {e}", (frames - 50) * 256)
     for g, name in GROUPS.items():
         sink = group_sink(h, g, sources[g], times[name], from_cycle=start + 2 * 63 * N)
         mapping = MAPPINGS[name]
         result = check_sink(sink, f"{name} group {g} egress", (frames - 50) * mapping.fixed_bits,
                             search=(frames + 40) * mapping.capacity[1])
         dut._log.info(f"{name} group {g}: {result[2]} bits in order, {len(sink.records)} bytes")
-    for e in E1S:
-        _, data, _ = h.egress_bytes(e)
-        check_bits(np.unpackbits(data.astype(np.uint8)), e1s[e], f"egress E1 {e}", (frames - 50) * 256)
+
+    for word, expected, name in status:
+        check_vc3_status(word, expected, name)
 
     # B3 and received REI counts of both lanes, frame for frame
     models = {port: model_counts(h, port) for port in "we"}
@@ -263,7 +272,15 @@ async def loop(dut):
     counters = Vc3Counters(host, [(lane, t) for lane in (0, 1) for t in GROUPS])
     frames = 100
     await counters.poll(h, frames)
+    status = []
+    for g, name in GROUPS.items():
+        for lane in (0, 1):
+            status.append(await vc3_status(host, lane, g, 595, f"looped {name} lane {'AB'[lane]}"))
     h.stop()
+
+    for e in E1S:
+        _, data, _ = h.egress_bytes(e)
+        check_bits(np.unpackbits(data.astype(np.uint8)), e1s[e], f"looped E1 {e}", (frames - 60) * 256)
 
     for g, name in GROUPS.items():
         sink = group_sink(h, g, sources[g], times[name], from_cycle=start + 2 * 63 * N)
@@ -273,9 +290,6 @@ async def loop(dut):
         ptp, step = sink.phase(result, start + (frames - 40) * FC)
         dut._log.info(f"looped {name} group {g}: {result[2]} bits in order, phase {ptp:.3f} UI p-p over 32 frames, "
                       f"largest step {step:.3f} UI")
-    for e in E1S:
-        _, data, _ = h.egress_bytes(e)
-        check_bits(np.unpackbits(data.astype(np.uint8)), e1s[e], f"looped E1 {e}", (frames - 60) * 256)
 
     # the looped line is the transmitted one, so the model counts come from the transmit stream
     tx = {(0, g): RecordingReceiver(MAPPINGS[GROUPS[g]], expected_j1=TRACES[g]) for g in GROUPS}
@@ -286,6 +300,8 @@ async def loop(dut):
         check_add_tu3(receiver, f"looped {name} group {g} on tx_w", TRACES[g])
         late = [int(f[3, 1]) for f in receiver.tug3s[-30:]]
         assert not any(late), f"looped {name} group {g}: G1 in the last frames {late}"
+    for word, expected, name in status:
+        check_vc3_status(word, expected, name)
     models = {port: tx for port in "we"}
     for where, b3, rei, last in check_counts(counters, models, "loop"):
         dut._log.info(f"{where}: B3 and REI counts follow the model at offsets {b3} and {rei}, last {last}")

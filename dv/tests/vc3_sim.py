@@ -283,6 +283,21 @@ class Vc3Counters:
             await h.cycles(h.frame_cycles - 12 * len(self.pairs))
 
 
+async def vc3_status(host, lane, t, pointer, name):
+    """TBL_VC3_STS word 0 of one lane and TUG-3, with what check_vc3_status expects of it."""
+    return await host.table_read(TBL_VC3_STS, lane * LANE_BIT + 2 * t), pointer, name
+
+
+def check_vc3_status(word, pointer, name):
+    """A clean TU-3 in NORM: no defect, C2 0x04 accepted, the line's pointer active."""
+    defects = {label: word >> bit & 1 for bit, label in enumerate(("AIS", "LOP", "UNEQ", "TIM", "PLM"))}
+    defects["RDI"] = word >> 7 & 1
+    assert not any(defects.values()), f"{name}: word 0 0x{word:08x}, defects {defects}"
+    assert (word >> 8 & 0xFF, word >> 18 & 3, word >> 20 & 0x3FF) == (0x04, 0, pointer), (
+        f"{name}: word 0 0x{word:08x}, C2 0x{word >> 8 & 0xFF:02x} state {word >> 18 & 3} pointer {word >> 20 & 0x3FF}, "
+        f"expected C2 0x04 in NORM at {pointer}")
+
+
 def cumulative(values):
     return np.concatenate([[0], np.cumsum([v or 0 for v in values])]).astype(np.int64) % TTB_WRAP
 

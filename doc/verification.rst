@@ -150,11 +150,11 @@ Each unit document lists the checks of its own tests in detail. Tests marked 1, 
 Top-level tests
 ---------------
 
-The top-level cases are in six modules under ``dv/tests``, each listed with its length in frames in a pytest
+The top-level cases are in seven modules under ``dv/tests``, each listed with its length in frames in a pytest
 file. ``top_cases.py`` holds the main paths and targets, ``top_cases_protection.py`` the MSP, SNCP and
 table-change cases, ``top_cases_msp.py`` the matrix of MSP switches, ``top_cases_section.py`` the overhead,
-defect, alarm and counter cases, ``top_cases_status.py`` the host's view of the received overhead, and ``top_cases_concat.py`` the AU-4-4c and
-AU-4-16c cases. Timing targets are measured in the small build. The large build runs shorter tests with three
+defect, alarm and counter cases, ``top_cases_status.py`` the host's view of the received overhead, ``top_cases_concat.py`` the AU-4-4c and
+AU-4-16c cases, and ``top_cases_vc3.py`` the E3 and DS3 paths. Timing targets are measured in the small build. The large build runs shorter tests with three
 E1s active on every slot. Known failures are marked ``xfail`` with their reason in the pytest files.
 
 .. list-table:: ``test_top.py``
@@ -377,6 +377,43 @@ E1s active on every slot. Known failures are marked ``xfail`` with their reason 
        and one from LOP. No blocked slot leaves AU-AIS for a frame of a group, a single AU-4 passes only
        until the group's first frame and never with the concatenation indication, and the group from LOP
        is carried whole to another AUG-4 beside its broken copy
+
+The E3 and DS3 cases use the group bus driver and sink of ``dv/tests/vc3_sim.py``. The driver offers each
+tributary's bytes on its group's visits by the group ingress rule, stamped on the group time base found from
+``trib_time_e3`` and ``trib_time_ds3``, and the sink holds every issued byte of a group to the egress rule
+4,096 - R <= (stamp - t0) mod 2^16 < 4,096. In each case group 0 carries an E3 in TUG-3 0, group 1 a DS3 in
+TUG-3 1, and group 2 keeps its 21 E1s. The add, drop and loop cases each run with all tributaries at -20, 0
+and +20 ppm. The harness leaves its E1 stamp-lead assertion off for the slots of groups in E3 or DS3 mode.
+The model-only tests in the same file run the driver and sink on model streams, with one fault of each kind.
+
+.. list-table:: ``test_top_vc3.py``
+   :header-rows: 1
+   :widths: 24 10 66
+
+   * - Case
+     - Builds
+     - Checks
+   * - ``group_time_bases``
+     - 1
+     - Both group time bases equal floor(11,456 n / (405 N)) and floor(14,912 n / (405 N)) modulo 2^16 in every
+       cycle over several wraps, from the transmit reset and again from a reset in mid-run, and zero while in
+       reset
+   * - ``add_path``
+     - 1
+     - The TU-3s of both groups on both transmit lines: H1 0x9A in the frame in which each appears and 0x6A
+       after it, H2 0x53, H3 and fixed stuff 0x00, J1 the written trace in turn, B3 the BIP-8 of the VC-3 sent
+       before (0x00 in the first), C2 0x04, G1 0x00 without a drop source, F2 to N1 0x00, and every tributary
+       bit once and in order from the C-3s, beside 21 E1s byte-exact
+   * - ``drop_path``
+     - 1
+     - Model lines with both TU-3s at their own pointers and clock offsets, scripted B3 errors in fixed stuff
+       bits and far-end REI: the group egress every bit once and in order and within the egress rule, the E1s
+       bit-exact, B3 and received REI counts of both lanes equal to the model's frame for frame, the lane
+       status (NORM at the line's pointer, C2 0x04, no defect), and the add G1 REI equal to copy A's B3 errors
+   * - ``loop``
+     - 1
+     - The transmit line looped to both receive ports: E3, DS3 and E1s at the egress every bit once and in
+       order, the egress rule, B3 and REI counts zero in every frame as in the model, G1 0x00 once settled
 
 Cover points
 ------------

@@ -117,6 +117,14 @@ def test_add_checks_pass_the_model_tu3_and_catch_faults():
     good = receiver()
     assert vc3_sim.check_add_tu3(good, "model", trace, g1=[0] * 33) == 3
     vc3_sim.check_in_order(good.parser.bits(), source, "model", 25 * E3.fixed_bits, 40 * 4400)
+
+    # the model's first C-3 already carries data
+    vc3_sim.check_c3_plan(good, 3, E3, "model", appears=False)
+    for row, col, mask in ((0, 2, 0x10), (2, 2 + 80, 0x01), (0, 2 + 38, 0x02)):
+        bad = receiver()
+        bad.tug3s[9][row, col] ^= mask
+        with pytest.raises(AssertionError):
+            vc3_sim.check_c3_plan(bad, 3, E3, "model", appears=False)
     for fault in (2 * 86, 5 * 86, 1 * 86 + 1, 3 * 86 + 1, 6 * 86 + 1, 0, 7 * 86 + 40):
         with pytest.raises(AssertionError):
             vc3_sim.check_add_tu3(receiver(fault), "model", trace, g1=[0] * 33)

@@ -18,9 +18,9 @@ from model.vc3_bus import GTB_MOD, GTB_STEP  # noqa: E402
 from top_cases import bring_up, check_bits, check_tu12, check_tx_line  # noqa: E402
 import vc3_sim  # noqa: E402
 from vc3_sim import (  # noqa: E402
-    GroupTimes, RecordingReceiver, ScriptedVc3, Vc3Counters, check_add_tu3, check_frame_for_frame, check_in_order,
-    check_sink, check_vc3_status, cumulative, vc3_status, expect_trace, g1_rei, group_sink, mask_groups, parse_tx_vc3, play_mixed_ingress,
-    set_up_group, stuff_errors,
+    GroupTimes, RecordingReceiver, ScriptedVc3, Vc3Counters, check_add_tu3, check_c3_plan, check_frame_for_frame,
+    check_in_order, check_sink, check_vc3_status, cumulative, expect_trace, g1_rei, group_sink, mask_groups,
+    parse_tx_vc3, play_mixed_ingress, set_up_group, stuff_errors, vc3_status,
 )
 
 N = int(os.environ.get("CPD_N", "1"))
@@ -143,6 +143,7 @@ async def add_path(dut):
             name = f"{GROUPS[g]} group {g} on tx_{port}"
             first = check_add_tu3(receiver, name, TRACES[g], g1=[0] * len(receiver.tug3s))
             mapping = MAPPINGS[GROUPS[g]]
+            check_c3_plan(receiver, first, mapping, name)
             result = check_in_order(receiver.parser.bits(), sources[g], name, (frames - 12) * mapping.fixed_bits,
                                     search=(frames + 8) * mapping.capacity[1])
             dut._log.info(f"{name}: TU-3 from frame {first}, {result[2]} bits in order from source bit {result[1]}")
@@ -222,7 +223,9 @@ async def drop_path(dut):
         mapping = MAPPINGS[name]
         result = check_sink(sink, f"{name} group {g} egress", (frames - 50) * mapping.fixed_bits,
                             search=(frames + 40) * mapping.capacity[1])
-        dut._log.info(f"{name} group {g}: {result[2]} bits in order, {len(sink.records)} bytes")
+        ptp, step = sink.phase(result, start + (frames - 40) * FC)
+        dut._log.info(f"{name} group {g}: {result[2]} bits in order, {len(sink.records)} bytes, phase {ptp:.3f} UI "
+                      f"p-p over 32 frames with the line's AU-4 adjustments, largest step {step:.3f} UI")
 
     for word, expected, name in status:
         check_vc3_status(word, expected, name)

@@ -265,6 +265,31 @@ def check_add_tu3(receiver, name, trace, g1=None):
     return first
 
 
+def nominal_data(mapping):
+    """Opportunities that carry data at the nominal rate: S2 of each E3 subframe, S of DS3 rows 2, 5 and 8."""
+    if mapping.per_subframe == 2:
+        return np.array([False, True] * mapping.subframes)
+    return np.array([row % 3 == 2 for row in range(mapping.subframes)])
+
+
+def check_c3_plan(receiver, first, mapping, name, appears=True):
+    """Fixed stuff and O bits 0 and the five control bits of each opportunity equal in every C-3 from first.
+
+    With appears, first is the frame in which the TU-3 appears, whose C-3 carries all-ones at the nominal rate.
+    """
+    fixed = (mapping.kinds == "R") | (mapping.kinds == "O")
+    for index, tug3 in enumerate(receiver.tug3s[first:]):
+        bits = np.unpackbits(tug3[:, 2:].reshape(-1))
+        where = f"{name} frame {first + index}"
+        assert not bits[fixed].any(), f"{where}: {int(bits[fixed].sum())} fixed stuff or O bits set"
+        votes = np.bincount(mapping.control_group, weights=bits[mapping.control], minlength=mapping.opportunities)
+        assert np.all((votes == 0) | (votes == 5)), f"{where}: control bits not all equal, ones per opportunity {votes}"
+        if appears and index == 0:
+            data = votes == 0
+            assert np.array_equal(data, nominal_data(mapping)), f"{where}: opportunities {data.astype(int)}, not nominal"
+            assert bits[mapping.carriers(data)].all(), f"{where}: first C-3 is not all-ones"
+
+
 # VC-3 counters
 
 class Vc3Counters:
@@ -276,11 +301,13 @@ class Vc3Counters:
         self.reads = {pair: [] for pair in pairs}
 
     async def poll(self, h, frames):
+        target = h.cycle()
         for _ in range(frames):
             for lane, t in self.pairs:
                 value = await self.host.table_read(TBL_VC3_STS, lane * LANE_BIT + 2 * t + 1)
                 self.reads[(lane, t)].append((h.cycle(), value & 0xFFFF, value >> 16))
-            await h.cycles(h.frame_cycles - 12 * len(self.pairs))
+            target += h.frame_cycles
+            await h.cycles(max(target - h.cycle(), 1))
 
 
 async def vc3_status(host, lane, t, pointer, name):

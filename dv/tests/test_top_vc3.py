@@ -1,6 +1,12 @@
+import numpy as np
 import pytest
 
 import top_sim
+import vc3_sim
+from model import E1Source, TtbModel, match_stream
+from model.sdh import trace_frame
+from model.vc3 import DS3, E3, C3Builder, Tu3Placer, Vc3Source, Vc3StmBuilder, Vc3StmParser
+from model.vc3_bus import GroupBus, GroupEgress, GroupTimeBase, ingress_faults
 
 CASES = [("add_path", 80), ("drop_path", 130), ("loop", 120)]
 OFFSETS = {-20: 4, 0: 5, 20: 6}
@@ -17,14 +23,6 @@ def test_small(case, frames, ppm):
 
 
 # the driver and sink of top_cases_vc3 against the model alone, without the block
-
-import numpy as np  # noqa: E402
-
-import vc3_sim  # noqa: E402
-from model import E1Source, TtbModel, match_stream  # noqa: E402
-from model.sdh import trace_frame  # noqa: E402
-from model.vc3 import E3, DS3, C3Builder, Tu3Placer, Vc3Source, Vc3StmBuilder, Vc3StmParser  # noqa: E402
-from model.vc3_bus import GroupBus, GroupEgress, GroupTimeBase, ingress_faults  # noqa: E402
 
 FRAME = 2430
 

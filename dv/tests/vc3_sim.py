@@ -243,7 +243,7 @@ def check_add_tu3(receiver, name, trace, g1=None):
         where = f"{name} frame {first + index}"
         h1 = 0x9A if index == 0 else 0x6A
         assert (tug3[0, 0], tug3[1, 0], tug3[2, 0]) == (h1, 0x53, 0), (
-            f"{where}: H1 H2 H3 0x{tug3[0, 0]:02x} 0x{tug3[1, 0]:02x} 0x{tug3[2, 0]:02x}, expected 0x{h1:02x} 0x53 0x00")
+            f"{where}: H1 H2 H3 {tug3[:3, 0].tolist()}, expected 0x{h1:02x} 0x53 0x00")
         assert not tug3[3:, 0].any(), f"{where}: fixed stuff {tug3[3:, 0].tolist()}"
         vc3 = vc3s[index]
         b3 = 0 if index == 0 else bip8(vc3s[index - 1].reshape(-1))
@@ -286,7 +286,8 @@ def check_c3_plan(receiver, first, mapping, name, appears=True):
         assert np.all((votes == 0) | (votes == 5)), f"{where}: control bits not all equal, ones per opportunity {votes}"
         if appears and index == 0:
             data = votes == 0
-            assert np.array_equal(data, nominal_data(mapping)), f"{where}: opportunities {data.astype(int)}, not nominal"
+            nominal = nominal_data(mapping)
+            assert np.array_equal(data, nominal), f"{where}: opportunities {data.astype(int)}, not nominal"
             assert bits[mapping.carriers(data)].all(), f"{where}: first C-3 is not all-ones"
 
 
@@ -321,8 +322,8 @@ def check_vc3_status(word, pointer, name):
     defects["RDI"] = word >> 7 & 1
     assert not any(defects.values()), f"{name}: word 0 0x{word:08x}, defects {defects}"
     assert (word >> 8 & 0xFF, word >> 18 & 3, word >> 20 & 0x3FF) == (0x04, 0, pointer), (
-        f"{name}: word 0 0x{word:08x}, C2 0x{word >> 8 & 0xFF:02x} state {word >> 18 & 3} pointer {word >> 20 & 0x3FF}, "
-        f"expected C2 0x04 in NORM at {pointer}")
+        f"{name}: word 0 0x{word:08x}, C2 0x{word >> 8 & 0xFF:02x} state {word >> 18 & 3} "
+        f"pointer {word >> 20 & 0x3FF}, expected C2 0x04 in NORM at {pointer}")
 
 
 def cumulative(values):

@@ -1,6 +1,7 @@
 import numpy as np
 import pytest
 
+import top_cases_vc3
 import top_sim
 import vc3_sim
 from model import E1Source, TtbModel, match_stream
@@ -169,3 +170,21 @@ def test_sink_and_counts_on_a_model_drop():
     with pytest.raises(AssertionError):
         vc3_sim.check_sink(vc3_sim.group_sink(_Capture(late, 44, slot_origin=5), 1, source, timebase), "model",
                            0, 8 * 6000)
+
+
+def test_loop_errors_land_in_fixed_stuff():
+    sources = {g: E1Source(60 + g, 0) for g in top_cases_vc3.GROUPS}
+    mappings = {0: E3, 1: DS3}
+    tu3s = {(0, g): Tu3Placer(Vc3Source(C3Builder(mappings[g], sources[g])), 595) for g in sources}
+    line = Vc3StmBuilder(1, {}, tu3s, pointers=[522])
+    errors, counts = top_cases_vc3.loop_errors(10, 43)
+    for (frame, index), (west, _) in errors.items():
+        line.error_plan.setdefault(frame, []).append((index, west))
+    receivers = {(0, g): vc3_sim.RecordingReceiver(mappings[g]) for g in sources}
+    parser = Vc3StmParser(1, receivers)
+    for _ in range(max(errors)[0] + 6):
+        parser.frame(line.next_frame())
+    for g, source in sources.items():
+        receiver = receivers[(0, g)]
+        assert [e for e in receiver.monitor.b3_errors if e] == [counts[g][f] for f in sorted(counts[g])]
+        assert match_stream(vc3_sim.strip_ones(receiver.parser.bits()), source, 8 * 6000)[3] is None

@@ -258,9 +258,30 @@ async def expect_trace_lanes(host, t, name):
 
 # loop
 
+def loop_errors(first_frame, seed):
+    """West-only bit errors in C-3 fixed stuff bytes of both add TU-3s, for the harness's line error inserter.
+
+    The add VC-4 sits at the AU-4 pointer 522 and each TU-3 at 595, so C-3 row r, column c of TUG-3 k is frame
+    row r, column 18 + 3c + k. Returns the inserter table and the flipped bits per group and frame.
+    """
+    rng = np.random.default_rng(seed)
+    errors = {}
+    counts = {g: {} for g in GROUPS}
+    for g, name in GROUPS.items():
+        kinds = MAPPINGS[name].kinds.reshape(9, 84, 8)
+        stuff = [(row, col) for row in range(9) for col in range(84) if np.all(kinds[row, col] == "R")]
+        for number in range(12):
+            frame = first_frame + 6 * number + 3 * g
+            row, col = stuff[int(rng.integers(len(stuff)))]
+            mask = int(rng.integers(1, 256))
+            errors[(frame, GEO.at(row, GEO.soh_cols + 9 + 3 * col + g))] = (mask, 0)
+            counts[g][frame] = bin(mask).count("1")
+    return errors, counts
+
+
 @cocotb.test()
 async def loop(dut):
-    """Add looped to drop through the block: E3, DS3 and E1s out at the egress bit-exact."""
+    """Add looped to drop through the block: E3, DS3 and E1s bit-exact, B3 errors on one copy and their REI."""
     ppm = tributary_ppm()
     h, apb, host = await bring_up(dut, loop=True, loop_delay=301, loop_shift=3,
                                   rx_w_phase_fs=7777000 // N, rx_e_phase_fs=20000000 // N)
@@ -272,6 +293,10 @@ async def loop(dut):
     sources = group_sources(41, ppm)
     e1s = e1_group_sources(41, ppm)
     play_mixed_ingress(h, e1s, {g: (GROUPS[g], sources[g]) for g in GROUPS}, times, seed=9)
+    state = h.line_error_counts()
+    assert state["locked"], f"line error inserter not locked to tx_w: {state}"
+    errors, injected = loop_errors(state["frame"] + 20, 43)
+    h.load_line_errors(errors)
     counters = Vc3Counters(host, [(lane, t) for lane in (0, 1) for t in GROUPS])
     frames = 100
     await counters.poll(h, frames)
@@ -279,7 +304,11 @@ async def loop(dut):
     for g, name in GROUPS.items():
         for lane in (0, 1):
             status.append(await vc3_status(host, lane, g, 595, f"looped {name} lane {'AB'[lane]}"))
+    state = h.line_error_counts()
     h.stop()
+    assert state["applied"] == len(errors) and not state["missed"], f"inserter {state}, {len(errors)} entries"
+    assert not state["stray"] and not state["missing"], f"framing word out of place on tx_w: {state}"
+    assert max(max(c) for c in injected.values()) + 8 < state["frame"], f"run ended at tx_w frame {state['frame']}"
 
     for e in E1S:
         _, data, _ = h.egress_bytes(e)
@@ -294,17 +323,24 @@ async def loop(dut):
         dut._log.info(f"looped {name} group {g}: {result[2]} bits in order, phase {ptp:.3f} UI p-p over 32 frames, "
                       f"largest step {step:.3f} UI")
 
-    # the looped line is the transmitted one, so the model counts come from the transmit stream
+    # copy A counts the flipped bits, the add G1 carries them as REI, and both copies receive that REI
     tx = {(0, g): RecordingReceiver(MAPPINGS[GROUPS[g]], expected_j1=TRACES[g]) for g in GROUPS}
     parser = parse_tx_vc3(h, "w", tx, positions=E1S)
     check_tu12(parser, "w", E1S)
     for g, name in GROUPS.items():
         receiver = tx[(0, g)]
-        check_add_tu3(receiver, f"looped {name} group {g} on tx_w", TRACES[g])
-        late = [int(f[3, 1]) for f in receiver.tug3s[-30:]]
-        assert not any(late), f"looped {name} group {g}: G1 in the last frames {late}"
+        first = check_add_tu3(receiver, f"looped {name} group {g} on tx_w", TRACES[g])
+        sent = [r for r in g1_rei(receiver, first + 1) if r]
+        flipped = [injected[g][f] for f in sorted(injected[g])]
+        assert sent == flipped, f"looped {name} group {g}: G1 REI sent {sent}, bits flipped on copy A {flipped}"
+        late = [int(f[3, 1]) >> 3 & 1 for f in receiver.tug3s[-30:]]
+        assert not any(late), f"looped {name} group {g}: G1 RDI in the last frames {late}"
     for word, expected, name in status:
         check_vc3_status(word, expected, name)
-    models = {port: tx for port in "we"}
-    for where, b3, rei, last in check_counts(counters, models, "loop"):
-        dut._log.info(f"{where}: B3 and REI counts follow the model at offsets {b3} and {rei}, last {last}")
+    last = state["frame"] + 4
+    for (lane, t), reads in counters.reads.items():
+        where = f"looped lane {'AB'[lane]} TUG-3 {t}"
+        per_frame = [injected[t].get(f, 0) if lane == 0 else 0 for f in range(last)]
+        b3 = check_frame_for_frame([r[1] for r in reads], cumulative(per_frame), f"{where} B3")
+        rei = check_frame_for_frame([r[2] for r in reads], cumulative(tx[(0, t)].monitor.rei), f"{where} REI")
+        dut._log.info(f"{where}: B3 and REI counts follow the model at offsets {b3} and {rei}, last {reads[-1][1:]}")

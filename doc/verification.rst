@@ -384,7 +384,8 @@ tributary's bytes on its group's visits by the group ingress rule, stamped on th
 4,096 - R <= (stamp - t0) mod 2^16 < 4,096. In each case group 0 carries an E3 in TUG-3 0, group 1 a DS3 in
 TUG-3 1, and group 2 keeps its 21 E1s. The add, drop and loop cases each run with all tributaries at -20, 0
 and +20 ppm. The harness leaves its E1 stamp-lead assertion off for the slots of groups in E3 or DS3 mode.
-The model-only tests in the same file run the driver and sink on model streams, with one fault of each kind.
+The model-only tests in the same file run the driver, the sink and the error positions on model streams,
+with one fault of each kind.
 
 .. list-table:: ``test_top_vc3.py``
    :header-rows: 1
@@ -413,7 +414,8 @@ The model-only tests in the same file run the driver and sink on model streams, 
    * - ``loop``
      - 1
      - The transmit line looped to both receive ports: E3, DS3 and E1s at the egress every bit once and in
-       order, the egress rule, B3 and REI counts zero in every frame as in the model, G1 0x00 once settled
+       order, the egress rule, and bit errors inserted in C-3 fixed stuff on the west copy only, counted by
+       copy A frame for frame, sent back as the add G1 REI and counted as received REI on both copies
 
 Cover points
 ------------

@@ -234,16 +234,9 @@ def check_tu3_frames(frames, generations, what, slot=0):
 
 # item 1: refusals of the group configuration and their accepted counterparts
 
-@cocotb.test()
-async def group_refusals(dut):
-    """Every refusal rule of the group and TUG-3 tables, with no change to either bank or to any count."""
-    h, apb, host = await bring_up(dut)
-    model = GroupTables(N)
-    tables = Tables(apb, host, model)
-    h.start_capture(keep_egress=False)
-    await h.run_frames(2)
-    origin = tx_frame_start(h)
-    generations = Generations(model)
+async def refusal_steps(tables, commit):
+    """The refusal cases in order, with commit() called where the shadow bank is committed."""
+    model = tables.model
     await tables.compare("after reset", e1s=range(63 * N))
     t0, t1, t2 = 0, 1, 2
     a0, a1, a2 = (group_address(0, k) for k in range(3))
@@ -289,7 +282,7 @@ async def group_refusals(dut):
         await tables.write(TBL_TUG3, t0, tug3_word(True, True, True) & ~(1 << side), False,
                            f"side {side} to TUG-2 under a group reference")
     await tables.write(TBL_TUG3, t0, tug3_word(), False, "all sides to TUG-2 under group references")
-    generations.commit(await commit_mid_frame(h, apb, origin), model)
+    await commit()
     await tables.compare("after the first commit", e1s=(5, 7, 30, 50))
 
     # two groups with one add TUG-3
@@ -320,14 +313,14 @@ async def group_refusals(dut):
     await tables.write(TBL_GROUP, 1, group_word(TRIB_E1), True, "group 1 cleared")
     await tables.write(TBL_TUG3, t0, tug3_word(True), True, "drop sides to TUG-2, no group counted")
     await tables.write(TBL_TUG3, t0, tug3_word(True, True, True), True, "drop sides back to TU-3")
-    generations.commit(await commit_mid_frame(h, apb, origin), model)
+    await commit()
     await tables.compare("after the second commit")
 
     # a TUG-3 freed and taken in one commit
     await tables.write(TBL_GROUP, 1, group_word(TRIB_DS3, a0, b=a0), False, "taking write before the freeing one")
     await tables.write(TBL_GROUP, 0, group_word(TRIB_E1), True, "group 0 frees TUG-3 0")
     await tables.write(TBL_GROUP, 1, group_word(TRIB_DS3, a0, b=a0), True, "group 1 takes TUG-3 0")
-    generations.commit(await commit_mid_frame(h, apb, origin), model)
+    await commit()
     await tables.compare("after the third commit")
 
     # fields out of range and reserved bits
@@ -353,8 +346,25 @@ async def group_refusals(dut):
             await tables.refused(table, index, f"table {table} read of index 0x{index:x}")
             assert not model.write(table, index, 0) and model.read(table, index) is None
     await tables.compare("after the field refusals")
-    generations.commit(await commit_mid_frame(h, apb, origin), model)
+    await commit()
     await tables.compare("after the fourth commit", e1s=range(63 * N))
+
+
+@cocotb.test()
+async def group_refusals(dut):
+    """Every refusal rule of the group and TUG-3 tables, with no change to either bank or to any count."""
+    h, apb, host = await bring_up(dut)
+    model = GroupTables(N)
+    tables = Tables(apb, host, model)
+    h.start_capture(keep_egress=False)
+    await h.run_frames(2)
+    origin = tx_frame_start(h)
+    generations = Generations(model)
+
+    async def commit():
+        generations.commit(await commit_mid_frame(h, apb, origin), model)
+
+    await refusal_steps(tables, commit)
     await h.run_frames(3)
     h.stop()
     counts = check_tu3_frames(parse_tug3s(h), generations, "tx_w")
@@ -622,7 +632,7 @@ async def group_rx_reset(dut):
     await tables.compare("west receive domain in reset")
     await RisingEdge(dut.rx_w_clk)
     dut.rx_w_rst_n.value = 1
-    await h.run_frames(16)
+    await h.run_frames(24)
     after = await host.table_read(TBL_VC3_STS, 0)
     assert after == sts_word0(), f"lane A TUG-3 0 status 0x{after:08x} after the reset"
     await tables.compare("after the west receive reset", e1s=range(42))

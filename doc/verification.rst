@@ -150,11 +150,11 @@ Each unit document lists the checks of its own tests in detail. Tests marked 1, 
 Top-level tests
 ---------------
 
-The top-level cases are in six modules under ``dv/tests``, each listed with its length in frames in a pytest
+The top-level cases are in seven modules under ``dv/tests``, each listed with its length in frames in a pytest
 file. ``top_cases.py`` holds the main paths and targets, ``top_cases_protection.py`` the MSP, SNCP and
 table-change cases, ``top_cases_msp.py`` the matrix of MSP switches, ``top_cases_section.py`` the overhead,
-defect, alarm and counter cases, ``top_cases_status.py`` the host's view of the received overhead, and ``top_cases_concat.py`` the AU-4-4c and
-AU-4-16c cases. Timing targets are measured in the small build. The large build runs shorter tests with three
+defect, alarm and counter cases, ``top_cases_status.py`` the host's view of the received overhead, ``top_cases_concat.py`` the AU-4-4c and
+AU-4-16c cases, and ``top_cases_vc3_regs.py`` the group, TUG-3 and VC-3 tables. Timing targets are measured in the small build. The large build runs shorter tests with three
 E1s active on every slot. Known failures are marked ``xfail`` with their reason in the pytest files.
 
 .. list-table:: ``test_top.py``
@@ -377,6 +377,47 @@ E1s active on every slot. Known failures are marked ``xfail`` with their reason 
        and one from LOP. No blocked slot leaves AU-AIS for a frame of a group, a single AU-4 passes only
        until the group's first frame and never with the concatenation indication, and the group from LOP
        is carried whole to another AUG-4 beside its broken copy
+
+.. list-table:: ``test_top_vc3_regs.py``
+   :header-rows: 1
+   :widths: 24 10 66
+
+   * - Case
+     - Builds
+     - Checks
+   * - ``e1_tables_unchanged``
+     - 1
+     - Identity reset of ``TBL_VC12_XC``, its readback, refusals and the three-step add swap, as in release
+       1.0
+   * - ``group_refusals``
+     - 1
+     - Every refusal rule of ``TBL_GROUP`` and ``TBL_TUG3`` with ``err`` and ``pslverr``, each followed by a
+       write whose acceptance depends on the reference counts, the accepted counterparts, readback against
+       a model of the shadow bank (``dv/model/vc3_tables.py``), and the add TU-3s of every transmit frame
+       against the tables committed before it
+   * - ``group_commit``
+     - 1
+     - The E3 setup sequence after reset, shadow readback before the commit, the TU-3 with its NDF and J1
+       from the first frame after the commit, ``VC3`` shadow and active copies with the J1 length change at
+       the flip, and a ``TBL_TUG3`` write held by a busy commit that lands in the shadow bank only
+   * - ``vc3_status``
+     - 1
+     - With both lines looped, ``TBL_VC3_STS`` of both lanes (zero for TUG-2 TUG-3s, NORM at pointer 595
+       with C2 0x04, TIM and received RDI on a mismatched expected trace), the VC-3 trace tables read back,
+       the accepted traces, zero TU-12 status inside a TU-3, and every index and write refusal
+   * - ``group_tx_reset``
+     - 1
+     - A transmit reset alone returns every group, TUG-3, trace and ``VC3`` to reset, a table read and a
+       table write in the first cycle after it end after the cross-connect's clear, and both group time
+       bases restart from zero
+   * - ``group_rx_reset``
+     - 1
+     - A west receive reset alone with both lines looped: the copy A TU-3 in AIS during the reset and back in
+       NORM after it, the group tables and the add TU-3s unchanged
+   * - ``group_sncp_command``
+     - 1
+     - Entry 21g of ``TBL_SNCP_CMD`` shows the group selector in E3 and DS3 mode and the E1 selector in E1
+       mode, and a lockout written there is kept across both mode changes
 
 Cover points
 ------------

@@ -232,7 +232,7 @@ def check_tu3_frames(frames, generations, what, slot=0):
     return counts
 
 
-# item 1: refusals of the group configuration and their accepted counterparts
+# refusals of the group configuration and their accepted counterparts
 
 async def refusal_steps(tables, commit):
     """The refusal cases in order, with commit() called where the shadow bank is committed."""
@@ -372,7 +372,7 @@ async def group_refusals(dut):
     assert counts["present"] and counts["ndf"], f"no TU-3 seen on tx_w: {counts}"
 
 
-# item 2: shadow reads, commit at a frame boundary, writes held by a busy commit
+# shadow reads, commit at a frame boundary, writes held by a busy commit
 
 @cocotb.test()
 async def group_commit(dut):
@@ -443,7 +443,7 @@ async def group_commit(dut):
         dut._log.info(f"generation {index}: present {state['present']} equipped {state['equipped']}")
 
 
-# item 3: VC-3 status and trace tables, in a loop of the block's own TU-3s
+# VC-3 status and trace tables, in a loop of the block's own TU-3s
 
 async def loop_groups(h, apb, host, tables, origin, lo=LO_RESET):
     """Group 0 E3 in TUG-3 0 dropped from copy A, group 1 DS3 in TUG-3 1 dropped from copy B."""
@@ -531,7 +531,7 @@ async def vc3_status(dut):
     h.stop()
 
 
-# item 4: transmit and receive resets
+# transmit and receive resets
 
 async def first_cycle_access(h, apb, table, index, value=None):
     """Release the transmit reset and start a table access in the first cycle after it."""
@@ -581,7 +581,7 @@ async def group_tx_reset(dut):
     assert await host.table_read(TBL_VC3_J1_TX, 5) == 0, "J1 TX kept across the transmit reset"
     assert await apb.read(VC3) == 0 and await apb.read(regs.CFG_ACTIVE + VC3) == 0, "VC3 kept across the reset"
 
-    # group time bases from zero, a TTB-like count of cycles after the reset
+    # group time bases from zero
     samples = []
     await RisingEdge(dut.tx_clk)
     dut.tx_rst_n.value = 0
@@ -594,8 +594,8 @@ async def group_tx_reset(dut):
         samples.append((int(dut.trib_time_e3.value), int(dut.trib_time_ds3.value)))
     await RisingEdge(dut.tx_clk)
     model.reset()
-    zeros = next(i for i, s in enumerate(samples) if s != (0, 0))
-    assert zeros >= 1, f"group time bases {samples[0]} in the first cycle after the reset"
+    zeros = next((i for i, s in enumerate(samples) if s != (0, 0)), None)
+    assert zeros, f"group time bases {samples[0]} first, then {samples[-1]} 600 cycles after the reset"
     start = zeros - 1
     for n, (e3, ds3) in enumerate(samples[start:]):
         assert e3 == (11456 * n // (405 * N)) % 65536, f"trib_time_e3 {e3} in cycle {n} after the reset"
@@ -641,7 +641,7 @@ async def group_rx_reset(dut):
     assert counts["present"] > 40, f"TU-3 frames on tx_w: {counts}"
 
 
-# item 5: entry 21g of TBL_SNCP_CMD while the group is in E3 or DS3 mode
+# entry 21g of TBL_SNCP_CMD while the group is in E3 or DS3 mode
 
 async def sncp_view(h, host, g, what, command, on_b, sf_b):
     """Entry 21g a few rotations after the last change, with copy A always in SF."""

@@ -408,8 +408,11 @@ E1s active on every slot. Known failures are marked ``xfail`` with their reason 
    * - ``group_tx_reset``
      - 1
      - A transmit reset alone returns every group, TUG-3, trace and ``VC3`` to reset, a table read and a
-       table write in the first cycle after it end after the cross-connect's clear, and both group time
-       bases restart from zero
+       table write in the first cycle after it end after the cross-connect's clear
+   * - ``group_time_reset``
+     - 1
+     - ``trib_time_e3`` and ``trib_time_ds3`` stay zero through a transmit reset and follow the exact
+       time base expressions from the first cycle after it
    * - ``group_rx_reset``
      - 1
      - A west receive reset alone with both lines looped: the copy A TU-3 in AIS during the reset and back in

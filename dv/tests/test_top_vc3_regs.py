@@ -8,6 +8,7 @@ SMALL = [
     ("group_commit", 150),
     ("vc3_status", 200),
     ("group_tx_reset", 80),
+    ("group_time_reset", 20),
     ("group_rx_reset", 120),
     ("group_sncp_command", 100),
 ]

@@ -581,26 +581,6 @@ async def group_tx_reset(dut):
     assert await host.table_read(TBL_VC3_J1_TX, 5) == 0, "J1 TX kept across the transmit reset"
     assert await apb.read(VC3) == 0 and await apb.read(regs.CFG_ACTIVE + VC3) == 0, "VC3 kept across the reset"
 
-    # group time bases from zero
-    samples = []
-    await RisingEdge(dut.tx_clk)
-    dut.tx_rst_n.value = 0
-    await idle_cycles(h, 64)
-    await RisingEdge(dut.tx_clk)
-    dut.tx_rst_n.value = 1
-    for _ in range(600):
-        await RisingEdge(dut.tx_clk)
-        await ReadOnly()
-        samples.append((int(dut.trib_time_e3.value), int(dut.trib_time_ds3.value)))
-    await RisingEdge(dut.tx_clk)
-    model.reset()
-    zeros = next((i for i, s in enumerate(samples) if s != (0, 0)), None)
-    assert zeros, f"group time bases {samples[0]} first, then {samples[-1]} 600 cycles after the reset"
-    start = zeros - 1
-    for n, (e3, ds3) in enumerate(samples[start:]):
-        assert e3 == (11456 * n // (405 * N)) % 65536, f"trib_time_e3 {e3} in cycle {n} after the reset"
-        assert ds3 == (14912 * n // (405 * N)) % 65536, f"trib_time_ds3 {ds3} in cycle {n} after the reset"
-
     h.tx_frames = []
     h.start_capture(keep_egress=False)
     await h.run_frames(4)
@@ -608,6 +588,33 @@ async def group_tx_reset(dut):
     generations = Generations(model)
     counts = check_tu3_frames(parse_tug3s(h), generations, "tx_w after the transmit reset")
     assert counts["present"] == 0
+
+
+@cocotb.test()
+async def group_time_reset(dut):
+    """Both group time bases are zero through a transmit reset and count from zero after it."""
+    h, apb, host = await bring_up(dut)
+    await h.cycles(3 * FC // 2)
+    samples = []
+    await RisingEdge(dut.tx_clk)
+    dut.tx_rst_n.value = 0
+    for _ in range(64):
+        await RisingEdge(dut.tx_clk)
+        await ReadOnly()
+        assert int(dut.trib_time_e3.value) == 0 and int(dut.trib_time_ds3.value) == 0, "group time bases in reset"
+    await RisingEdge(dut.tx_clk)
+    dut.tx_rst_n.value = 1
+    for _ in range(3 * FC // 2):
+        await RisingEdge(dut.tx_clk)
+        await ReadOnly()
+        samples.append((int(dut.trib_time_e3.value), int(dut.trib_time_ds3.value)))
+    await RisingEdge(dut.tx_clk)
+    zeros = next((i for i, s in enumerate(samples) if s != (0, 0)), None)
+    assert zeros, f"group time bases {samples[0]} first, then {samples[-1]} after the reset"
+    for n, (e3, ds3) in enumerate(samples[zeros - 1:]):
+        assert e3 == (11456 * n // (405 * N)) % 65536, f"trib_time_e3 {e3} in cycle {n} after the reset"
+        assert ds3 == (14912 * n // (405 * N)) % 65536, f"trib_time_ds3 {ds3} in cycle {n} after the reset"
+    dut._log.info(f"group time bases: {len(samples) - zeros + 1} cycles from zero, {zeros - 1} zero cycles first")
 
 
 @cocotb.test()

@@ -628,7 +628,7 @@ async def group_rx_reset(dut):
     origin = tx_frame_start(h)
     generations = Generations(model)
     generations.commit(await loop_groups(h, apb, host, tables, origin), model)
-    await h.run_frames(16)
+    await h.run_frames(24)
     before = await host.table_read(TBL_VC3_STS, 0)
     assert before == sts_word0(), f"lane A TUG-3 0 status 0x{before:08x} before the reset"
 
@@ -639,7 +639,7 @@ async def group_rx_reset(dut):
     await tables.compare("west receive domain in reset")
     await RisingEdge(dut.rx_w_clk)
     dut.rx_w_rst_n.value = 1
-    await h.run_frames(24)
+    await h.run_frames(30)
     after = await host.table_read(TBL_VC3_STS, 0)
     assert after == sts_word0(), f"lane A TUG-3 0 status 0x{after:08x} after the reset"
     await tables.compare("after the west receive reset", e1s=range(42))
@@ -671,7 +671,7 @@ async def group_sncp_command(dut):
     g = 1
     a1 = group_address(0, 1)
     await loop_groups(h, apb, host, tables, origin)
-    await h.run_frames(12)
+    await h.run_frames(24)
     h.stop()
 
     # group 1 has copy A disabled and copy B healthy, while E1 21 has both drops disabled

@@ -393,8 +393,9 @@ E1s active on every slot. Known failures are marked ``xfail`` with their reason 
      - 1
      - Every refusal rule of ``TBL_GROUP`` and ``TBL_TUG3`` with ``err`` and ``pslverr``, each followed by a
        write whose acceptance depends on the reference counts, the accepted counterparts, readback against
-       a model of the shadow bank (``dv/model/vc3_tables.py``), and the add TU-3s of every transmit frame
-       against the tables committed before it
+       a model of the shadow bank (``dv/model/vc3_tables.py``), the add TU-3s of every transmit frame
+       against the tables committed before it, and the drop structure in force in ``TBL_VC3_STS`` of both
+       looped copies
    * - ``group_commit``
      - 1
      - The E3 setup sequence after reset, shadow readback before the commit, the TU-3 with its NDF and J1

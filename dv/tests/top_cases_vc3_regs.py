@@ -353,7 +353,7 @@ async def refusal_steps(tables, commit):
 @cocotb.test()
 async def group_refusals(dut):
     """Every refusal rule of the group and TUG-3 tables, with no change to either bank or to any count."""
-    h, apb, host = await bring_up(dut)
+    h, apb, host = await bring_up(dut, loop=True)
     model = GroupTables(N)
     tables = Tables(apb, host, model)
     h.start_capture(keep_egress=False)
@@ -361,8 +361,15 @@ async def group_refusals(dut):
     origin = tx_frame_start(h)
     generations = Generations(model)
 
+    # the looped copies show the active drop structure in TBL_VC3_STS
     async def commit():
         generations.commit(await commit_mid_frame(h, apb, origin), model)
+        await h.run_frames(3)
+        for lane in (0, 1):
+            for t in range(TUG3S):
+                view = await host.table_read(TBL_VC3_STS, lane * LANE_B + 2 * t)
+                tu3 = bool(model.active[2][t] & (2 << lane))
+                assert bool(view) == tu3, f"lane {lane} TUG-3 {t} status 0x{view:08x} with TU-3 {tu3} active"
 
     await refusal_steps(tables, commit)
     await h.run_frames(3)

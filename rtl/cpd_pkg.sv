@@ -895,6 +895,7 @@ package cpd_pkg;
     logic                         sncp_switch;
     logic                         desync_slip;
     logic                         mapper_slip;
+    logic [1:0]                   vc3_change;
   } cpd_status_t;
 
   localparam cpd_cfg_t CFG_RESET = cfg_reset_value();

@@ -25,18 +25,20 @@ module cpd_host
     output logic                            cfg_toggle_o,
     output logic                            commit_o,
     input  logic           [ TBL_UNITS-1:0] commit_busy_i,
-    output cpd_reg_req_t                    tbl_req_o     [TBL_UNITS],
-    input  cpd_reg_rsp_t                    tbl_rsp_i     [TBL_UNITS],
+    output cpd_reg_req_t                    tbl_req_o      [TBL_UNITS],
+    input  cpd_reg_rsp_t                    tbl_rsp_i      [TBL_UNITS],
     input  cpd_status_t                     status_i,
-    input  logic                            rpt_valid_i   [        2],
-    input  cpd_rx_report_t                  rpt_i         [        2],
-    input  logic                            ho_cnt_valid_i[        2],
-    input  cpd_ho_cnt_t    [         N-1:0] ho_cnt_i      [        2],
-    input  cpd_j1_pub_t                     j1_pub_i      [        2],
-    input  cpd_j2_acc_t                     j2_i          [        2],
-    input  logic           [           1:0] dcc_pop_i     [        2],
-    output logic           [           1:0] dcc_avail_o   [        2],
-    output logic           [           7:0] dcc_byte_o    [        2][2]
+    input  logic                            rpt_valid_i    [        2],
+    input  cpd_rx_report_t                  rpt_i          [        2],
+    input  logic                            ho_cnt_valid_i [        2],
+    input  cpd_ho_cnt_t    [         N-1:0] ho_cnt_i       [        2],
+    input  logic                            vc3_cnt_valid_i[        2],
+    input  cpd_vc3_cnt_t   [     TUG3S-1:0] vc3_cnt_i      [        2],
+    input  cpd_j1_pub_t                     j1_pub_i       [        2],
+    input  cpd_j2_acc_t                     j2_i           [        2],
+    input  logic           [           1:0] dcc_pop_i      [        2],
+    output logic           [           1:0] dcc_avail_o    [        2],
+    output logic           [           7:0] dcc_byte_o     [        2][2]
 );
 
   localparam logic [REG_DATA_W-1:0] ID_VALUE = 32'h43504441;
@@ -70,9 +72,11 @@ module cpd_host
     route_t r;
     r = '{ok: 1'b1, local_cnt: 1'b0, local_j1: 1'b0, port: '0};
     case (tbl)
-      TBL_VC12_XC, TBL_SNCP_CMD: r.port = PORT_W'(0);
-      TBL_J2_TX, TBL_MAPPER: r.port = PORT_W'(1);
-      TBL_J2_EXP: r.port = high_index ? PORT_W'(3) : PORT_W'(2);
+      TBL_VC12_XC, TBL_SNCP_CMD, TBL_GROUP, TBL_TUG3: r.port = PORT_W'(0);
+      TBL_J2_TX, TBL_MAPPER, TBL_VC3_J1_TX: r.port = PORT_W'(1);
+      TBL_J2_EXP, TBL_VC3_STS, TBL_VC3_J1_EXP, TBL_VC3_J1_RX: begin
+        r.port = high_index ? PORT_W'(3) : PORT_W'(2);
+      end
       TBL_LO_STS_A: r.port = PORT_W'(2);
       TBL_LO_STS_B: r.port = PORT_W'(3);
       TBL_J1_TX, TBL_J1_EXP, TBL_HO_STS: r.port = PORT_W'(4);
@@ -365,17 +369,19 @@ module cpd_host
   end
 
   cpd_host_counters u_counters (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .tm_i          (tm_i),
-      .status_i      (status_i),
-      .rpt_valid_i   (rpt_valid_i),
-      .rpt_i         (rpt_i),
-      .ho_cnt_valid_i(ho_cnt_valid_i),
-      .ho_cnt_i      (ho_cnt_i),
-      .req_i         (cnt_req),
-      .rsp_o         (cnt_rsp),
-      .status_o      (cnt_status)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .tm_i           (tm_i),
+      .status_i       (status_i),
+      .rpt_valid_i    (rpt_valid_i),
+      .rpt_i          (rpt_i),
+      .ho_cnt_valid_i (ho_cnt_valid_i),
+      .ho_cnt_i       (ho_cnt_i),
+      .vc3_cnt_valid_i(vc3_cnt_valid_i),
+      .vc3_cnt_i      (vc3_cnt_i),
+      .req_i          (cnt_req),
+      .rsp_o          (cnt_rsp),
+      .status_o       (cnt_status)
   );
 
   cpd_host_j1 u_j1 (

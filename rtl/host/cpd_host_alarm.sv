@@ -26,10 +26,12 @@ module cpd_host_alarm
   localparam int unsigned GROUPS = 5;
   localparam int unsigned LINE_BITS = 22;
   localparam int unsigned HO_BITS = 9;
-  localparam int unsigned GLOBAL_BITS = 17;
+  localparam int unsigned GLOBAL_BITS = 19;
   localparam int unsigned GROUP_HO = 2;
   localparam int unsigned GROUP_GLOBAL = 4;
   localparam int unsigned K_EVENT = 16;
+  localparam logic [LINE_BITS-1:0] LINE_USED = 22'h3F_03FF;
+  localparam logic [GLOBAL_BITS-1:0] GLOBAL_USED = 19'h7_FF01;
 
   typedef logic [LINE_BITS-1:0] line_bits_t;
   typedef logic [HO_BITS-1:0] ho_bits_t;
@@ -110,6 +112,8 @@ module cpd_host_alarm
     global_pulse[14] = status_i.mapper_slip;
     global_pulse[15] = commit_done_i;
     global_pulse[16] = j2_change_i;
+    global_pulse[17] = status_i.vc3_change[0];
+    global_pulse[18] = status_i.vc3_change[1];
   end
 
   // register decode
@@ -242,9 +246,9 @@ module cpd_host_alarm
       if (we_i && hit_o) begin
         if (is_enable) irq_enable <= wdata_i[GROUPS-1:0];
         if (is_line && sel_reg == 2'd1) line_clear[sel_line] = wdata_i[LINE_BITS-1:0];
-        if (is_line && sel_reg == 2'd2) line_mask[sel_line] <= wdata_i[LINE_BITS-1:0];
+        if (is_line && sel_reg == 2'd2) line_mask[sel_line] <= wdata_i[LINE_BITS-1:0] & LINE_USED;
         if (is_global && sel_reg == 2'd1) global_clear = wdata_i[GLOBAL_BITS-1:0];
-        if (is_global && sel_reg == 2'd2) global_mask <= wdata_i[GLOBAL_BITS-1:0];
+        if (is_global && sel_reg == 2'd2) global_mask <= wdata_i[GLOBAL_BITS-1:0] & GLOBAL_USED;
         if (is_ho_mask) ho_mask[sel_ho_line] <= wdata_i[HO_BITS-1:0];
         if (is_ho_evt) ho_clear[sel_ho_line][slot_index] = wdata_i[HO_BITS-1:0];
       end

@@ -194,6 +194,9 @@ module cpd_host_cfg
       nc.lo.j2_sel.k = wd[6:5];
       nc.lo.j2_sel.slot = wd[11:8];
       nc.lo.j2_sel.lane = wd[16];
+    end else if (a == 16'h01F4) begin
+      rd = {31'b0, c.vc3.j1_len64};
+      nc.vc3.j1_len64 = wd[0];
     end else if (a >= 16'h0200 && a <= 16'h02BC && slot < N) begin
       case (a[7:6])
         2'b00: begin

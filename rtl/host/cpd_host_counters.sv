@@ -7,10 +7,12 @@ module cpd_host_counters
     // shared structs, this unit takes only the frame marks, pulses and the request index
     input  cpd_tx_time_t                    tm_i,
     input  cpd_status_t                     status_i,
-    input  logic                            rpt_valid_i   [2],
-    input  cpd_rx_report_t                  rpt_i         [2],
-    input  logic                            ho_cnt_valid_i[2],
-    input  cpd_ho_cnt_t    [         N-1:0] ho_cnt_i      [2],
+    input  logic                            rpt_valid_i    [2],
+    input  cpd_rx_report_t                  rpt_i          [2],
+    input  logic                            ho_cnt_valid_i [2],
+    input  cpd_ho_cnt_t    [         N-1:0] ho_cnt_i       [2],
+    input  logic                            vc3_cnt_valid_i[2],
+    input  cpd_vc3_cnt_t   [     TUG3S-1:0] vc3_cnt_i      [2],
     input  cpd_reg_req_t                    req_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output cpd_reg_rsp_t                    rsp_o,
@@ -21,7 +23,9 @@ module cpd_host_counters
   localparam int unsigned LINE_CNT = 3 + 5 * N;
   localparam int unsigned EVT_BASE = 2 * LINE_CNT;
   localparam int unsigned EVT_FIXED = EVT_BASE + 2 * N;
-  localparam int unsigned CNT = EVT_FIXED + 9;
+  localparam int unsigned VC3_BASE = EVT_FIXED + 9;
+  localparam int unsigned LANE_CNT = 5 * TUG3S;
+  localparam int unsigned CNT = VC3_BASE + 2 * LANE_CNT;
   localparam int unsigned CNT_W = $clog2(CNT);
   localparam int unsigned DEPTH = 3 * CNT;
   localparam int unsigned ADDR_W = $clog2(DEPTH);
@@ -38,6 +42,7 @@ module cpd_host_counters
   // pending width of counter i, wide enough for two arrivals in one frame
   function automatic int unsigned pend_width(int unsigned i);
     int unsigned k;
+    if (i >= VC3_BASE) return ((i - VC3_BASE) % LANE_CNT < 2 * TUG3S) ? 5 : 2;
     if (i >= EVT_BASE) return ARRIVE_W;
     k = (i >= LINE_CNT) ? i - LINE_CNT : i;
     if (k < 3) return 12;
@@ -71,6 +76,16 @@ module cpd_host_counters
       end
       for (int s = 0; s < int'(N); s++) begin
         arrive[int'(EVT_BASE)+l*int'(N)+s] = arrive_t'(status_i.hopp_slip[l][s]);
+      end
+      if (vc3_cnt_valid_i[l]) begin
+        base = int'(VC3_BASE) + l * int'(LANE_CNT);
+        for (int t = 0; t < int'(TUG3S); t++) begin
+          arrive[base+t] = arrive_t'(vc3_cnt_i[l][t].b3_err);
+          arrive[base+int'(TUG3S)+t] = arrive_t'(vc3_cnt_i[l][t].rei);
+          arrive[base+2*int'(TUG3S)+t] = arrive_t'(vc3_cnt_i[l][t].inc);
+          arrive[base+3*int'(TUG3S)+t] = arrive_t'(vc3_cnt_i[l][t].dec);
+          arrive[base+4*int'(TUG3S)+t] = arrive_t'(vc3_cnt_i[l][t].ndf);
+        end
       end
       for (int k = 0; k < 2; k++) begin
         arrive[int'(EVT_FIXED)+5+2*l+k] = arrive_t'(status_i.dcc_ovf[l][k]);
@@ -125,11 +140,18 @@ module cpd_host_counters
   logic                      snap_valid;
   logic    [           15:0] intervals;
 
+  logic                      fetch_valid;
+  logic                      fetch_clear;
+  logic                      fetch_last;
+  addr_t                     fetch_addr;
+  arrive_t                   fetch_add;
+
   logic                      wr_valid;
   logic                      wr_clear;
   logic                      wr_last;
   addr_t                     wr_addr;
   arrive_t                   wr_add;
+  count_t                    wr_word;
 
   logic                      ram_we;
   addr_t                     ram_waddr;
@@ -168,17 +190,31 @@ module cpd_host_counters
       pass_total  <= 1'b0;
       pass_index  <= '0;
       pass_close  <= 1'b0;
+      fetch_valid <= 1'b0;
+      fetch_clear <= 1'b0;
+      fetch_last  <= 1'b0;
+      fetch_addr  <= '0;
+      fetch_add   <= '0;
       wr_valid    <= 1'b0;
       wr_clear    <= 1'b0;
       wr_last     <= 1'b0;
       wr_addr     <= '0;
       wr_add      <= '0;
+      wr_word     <= '0;
     end else begin
-      wr_valid <= pass_active;
-      wr_addr  <= pass_addr;
-      wr_add   <= take[pass_index];
-      wr_clear <= pass_total ? clear_total : clear_cur;
-      wr_last  <= pass_active && pass_total && (pass_index == CNT_W'(CNT - 1));
+      fetch_valid <= pass_active;
+      fetch_addr <= pass_addr;
+      fetch_add <= take[pass_index];
+      fetch_clear <= pass_total ? clear_total : clear_cur;
+      fetch_last <= pass_active && pass_total && (pass_index == CNT_W'(CNT - 1));
+
+      // the read word is registered before the add, away from the tile row multiplexer
+      wr_valid <= fetch_valid;
+      wr_addr <= fetch_addr;
+      wr_add <= fetch_add;
+      wr_clear <= fetch_clear;
+      wr_last <= fetch_last;
+      if (fetch_valid) wr_word <= ram_rdata;
       if (tm_i.pos.fs) begin
         pass_active <= 1'b1;
         pass_total  <= 1'b0;
@@ -221,7 +257,7 @@ module cpd_host_counters
   assign req_bank  = req_i.index[15:14];
   assign req_num   = req_i.index[INDEX_NUM_W-1:0];
   assign host_bad  = req_i.write || (req_bank == 2'd3) || (int'(req_num) >= int'(CNT));
-  assign host_wait = pass_active || wr_valid || tm_i.pos.fs;
+  assign host_wait = pass_active || fetch_valid || wr_valid || tm_i.pos.fs;
   assign host_read = req_i.valid && !host_bad && !host_wait && !rd_pending;
 
   always_comb begin
@@ -251,7 +287,7 @@ module cpd_host_counters
   assign ram_raddr = pass_active ? pass_addr : host_addr;
   assign ram_we = wr_valid;
   assign ram_waddr = wr_addr;
-  assign ram_wdata = (wr_clear ? '0 : ram_rdata) + count_t'(wr_add);
+  assign ram_wdata = (wr_clear ? '0 : wr_word) + count_t'(wr_add);
 
   cpd_ram_1r1w #(
       .WIDTH(REG_DATA_W),
@@ -277,11 +313,13 @@ module cpd_host_counters
     end
   end
 
-  assign status_o = {14'b0, pass_active, snap_valid, intervals};
+  assign status_o = {14'b0, pass_active || fetch_valid || wr_valid, snap_valid, intervals};
 
 `ifndef SYNTHESIS
   a_pass_fits_frame :
-  assert property (@(posedge clk) disable iff (!rst_n) tm_i.pos.fs |-> !pass_active);
+  assert property (
+    @(posedge clk) disable iff (!rst_n) tm_i.pos.fs |-> !pass_active && !fetch_valid && !wr_valid
+  );
   a_no_read_of_written_word :
   assert property (
     @(posedge clk) disable iff (!rst_n) !(ram_we && ram_re && ram_waddr == ram_raddr)

@@ -53,7 +53,7 @@ class Layout:
         return out
 
 
-REQ = Layout([("valid", 1), ("write", 1), ("tbl", 4), ("index", 16), ("wdata", 32)])
+REQ = Layout([("valid", 1), ("write", 1), ("tbl", 5), ("index", 16), ("wdata", 32)])
 RSP = Layout([("ready", 1), ("err", 1), ("rdata", 32)])
 RPT = Layout([("b1_err", 4), ("b2_err", 10), ("m1_rei", 10), ("k1", 8), ("k2", 8),
               ("k_change", 1), ("s1", 4), ("s1_change", 1), ("j0_change", 1),
@@ -67,13 +67,22 @@ HO_FIELDS = ["ais", "lop", "tim", "uneq", "plm", "rdi", "lom", "concat"]
 STATUS = Layout([("line", 16), ("rx_reset", 2), ("clk_dead", 2), ("ho", 16 * N),
                  ("hopp_slip", 2 * N), ("msp_east", 1), ("msp_switch", 1), ("trib_seq_err", 1),
                  ("dcc_ovf", 4), ("lo_change", 2), ("sncp_switch", 1), ("desync_slip", 1),
-                 ("mapper_slip", 1)])
+                 ("mapper_slip", 1), ("vc3_change", 2)])
+TUG3S = 3 * N
+VC3_CNT = Layout([("b3_err", 4), ("rei", 4), ("inc", 1), ("dec", 1), ("ndf", 1)])
 
 # the number of every counter, as documented
 LINE_CNT = 3 + 5 * N
 EVT_BASE = 2 * LINE_CNT
 EVT_FIXED = EVT_BASE + 2 * N
-CNT = EVT_FIXED + 9
+VC3_BASE = EVT_FIXED + 9
+VC3_LANE_CNT = 5 * TUG3S
+CNT = VC3_BASE + 2 * VC3_LANE_CNT
+VC3_FIELDS = ("b3_err", "rei", "inc", "dec", "ndf")
+
+
+def vc3_counter(lane, field, tug3):
+    return VC3_BASE + lane * VC3_LANE_CNT + VC3_FIELDS.index(field) * TUG3S + tug3
 
 
 def framer_struct(oof_bad, if_good, lof_set, lof_clr, los_bits):
@@ -100,7 +109,8 @@ def cfg_registers():
              (0x01D0, 0x00000077, 0), (0x01D4, 0x00FFFF77, 0x2 | (8 << 8) | (2 << 16)),
              (0x01D8, 0x00000700, 0), (0x01E8, 0x000FFFFF, 0), (0x01EC, 0x00FFFFFF, 40000),
              (0x01DC, 0xFFFFFF07, (16 << 8) | (6 << 16) | (12 << 20) | (3 << 24) | (8 << 28)),
-             (0x01E0, 0x000000FF, 32), (0x01E4, 0x00FFFFFF, 2400000), (0x01F0, 0x00010F7F, 0)]
+             (0x01E0, 0x000000FF, 32), (0x01E4, 0x00FFFFFF, 2400000), (0x01F0, 0x00010F7F, 0),
+             (0x01F4, 0x00000001, 0)]
     slot_mask = 0x7 | (((1 << max(1, (N - 1).bit_length())) - 1) << 8)
     for s in range(N):
         regs += [(0x0200 + 4 * s, slot_mask, 3 | (s << 8)), (0x0240 + 4 * s, slot_mask, 1 | (s << 8)),
@@ -121,7 +131,8 @@ class Host:
     async def start(self):
         d = self.dut
         for name in ("psel", "penable", "pwrite", "paddr", "pwdata", "commit_busy", "tbl_rsp",
-                     "status", "rpt_valid", "rpt", "ho_cnt_valid", "ho_cnt", "dcc_pop", "j1_pub", "j2"):
+                     "status", "rpt_valid", "rpt", "ho_cnt_valid", "ho_cnt", "vc3_cnt_valid", "vc3_cnt",
+                     "dcc_pop", "j1_pub", "j2"):
             getattr(d, name).value = 0
         # hold the harness resets from time zero, then give each a falling edge before the clocks run
         d.hold_off.value = 0
@@ -190,7 +201,7 @@ def run_sim(test, n=1, seed=1):
     sources.append(Path(__file__).resolve().parent / "cpd_host_tb.sv")
     cpd_sim.run("cpd_host_tb", sources, "test_host", f"txhost_host_{test}_n{n}", n=n, seed=seed,
                 testcase=test, extra_build_args=[f"-GSECOND_FRAMES={SECOND_FRAMES}"],
-                test_dir=Path(__file__).resolve().parent, public=[])
+                test_dir=Path(__file__).resolve().parent, public=["cpd_tile_1r1w_model.mem"])
 
 
 @cocotb.test()
@@ -282,6 +293,15 @@ async def config_registers(dut):
     for addr, mask, reset in regs:
         assert await h.read(addr + 0x400) == written[addr], f"active 0x{addr:04x} after commit"
     assert await h.read(COMMIT_COUNT) == 1
+    assert int(dut.cfg_j1_len64.value) == written[0x01F4], "vc3.j1_len64 of the active copy"
+
+    # VC3 bit 0 alone, set and cleared through a commit each
+    for value in (1, 0):
+        await h.write(0x01F4, 0xFFFFFFFE | value)
+        assert await h.read(0x01F4) == value
+        await h.write(COMMIT, 1)
+        await h.wait_commit()
+        assert await h.read(0x05F4) == value and int(dut.cfg_j1_len64.value) == value
 
 
 @cocotb.test()
@@ -351,7 +371,9 @@ async def table_access(dut):
     h = Host(dut)
     await h.start()
     rng = random.Random(3)
-    routes = {0: 0, 1: 0, 2: 1, 3: None, 4: 2, 5: 3, 6: 4, 7: 4, 10: 5, 11: 1, 13: 4}
+    # None is a low-order lane table, port 2 or 3 by index bit 15
+    routes = {0: 0, 1: 0, 2: 1, 3: None, 4: 2, 5: 3, 6: 4, 7: 4, 9: 0, 10: 5, 11: 1, 13: 4, 14: 0,
+              15: None, 16: 1, 17: None, 18: None}
     seen = []
 
     async def responder():
@@ -388,7 +410,7 @@ async def table_access(dut):
                     entry[3] -= 1
 
     cocotb.start_soon(responder())
-    for tbl in range(16):
+    for tbl in range(32):
         for high in (0, 1):
             for write in (0, 1):
                 index = (high << 15) | rng.randrange(0x7F00)
@@ -466,7 +488,8 @@ async def counters(dut):
     model = CounterModel()
     state = {"cycle": 0}
 
-    plan = {"rpt": [-1, -1], "ho": [-1, -1], "phase": 0}
+    plan = {"rpt": [-1, -1], "ho": [-1, -1], "vc3": [-1, -1], "phase": 0}
+    driven = {}
 
     async def stimulus():
         # arrivals are booked after the cycle they appear in shows whether it opens a new second
@@ -483,7 +506,8 @@ async def counters(dut):
             await RisingEdge(dut.clk)
             state["cycle"] += 1
             if state.get("stop"):
-                for name in ("rpt_valid", "rpt", "ho_cnt_valid", "ho_cnt", "status"):
+                for name in ("rpt_valid", "rpt", "ho_cnt_valid", "ho_cnt", "vc3_cnt_valid", "vc3_cnt",
+                             "status"):
                     getattr(dut, name).value = 0
                 state["stopped"] = True
                 return
@@ -491,6 +515,7 @@ async def counters(dut):
                 plan["phase"] = 0
                 plan["rpt"] = [rng.randrange(FRAME - 1) if rng.random() < 0.9 else -1 for _ in range(2)]
                 plan["ho"] = [rng.randrange(FRAME - 1) if rng.random() < 0.9 else -1 for _ in range(2)]
+                plan["vc3"] = [rng.randrange(FRAME - 1) if rng.random() < 0.9 else -1 for _ in range(2)]
             else:
                 plan["phase"] += 1
             rv, ho_v = 0, 0
@@ -518,6 +543,17 @@ async def counters(dut):
                         hos |= ((b3 << 4) | g1) << (8 * (s + N * line))
                         adds.append((line * LINE_CNT + 3 + 3 * N + s, b3))
                         adds.append((line * LINE_CNT + 3 + 4 * N + s, g1))
+            vc3_v, vc3s = 0, 0
+            for lane in range(2):
+                if plan["vc3"][lane] == plan["phase"]:
+                    vc3_v |= 1 << lane
+                    for t in range(TUG3S):
+                        f = dict(b3_err=rng.randrange(16), rei=rng.randrange(16),
+                                 inc=int(rng.random() < 0.2), dec=int(rng.random() < 0.2),
+                                 ndf=int(rng.random() < 0.1))
+                        vc3s |= VC3_CNT.pack(**f) << (VC3_CNT.width * (t + TUG3S * lane))
+                        for name in VC3_FIELDS:
+                            adds.append((vc3_counter(lane, name, t), f[name]))
             slips = 0
             for bit in range(2 * N):
                 if rng.random() < 0.002:
@@ -533,11 +569,14 @@ async def counters(dut):
                 if rng.random() < 0.002:
                     ovf |= 1 << bit
                     adds.append((EVT_FIXED + 5 + bit, 1))
-            dut.rpt_valid.value = rv
-            dut.rpt.value = rpts
-            dut.ho_cnt_valid.value = ho_v
-            dut.ho_cnt.value = hos
-            dut.status.value = STATUS.pack(hopp_slip=slips, dcc_ovf=ovf, **pulses)
+            # inputs are written only when they change, which keeps the large build fast
+            values = {"rpt_valid": rv, "rpt": rpts, "ho_cnt_valid": ho_v, "ho_cnt": hos,
+                      "vc3_cnt_valid": vc3_v, "vc3_cnt": vc3s,
+                      "status": STATUS.pack(hopp_slip=slips, dcc_ovf=ovf, **pulses)}
+            for name, value in values.items():
+                if driven.get(name) != value:
+                    getattr(dut, name).value = value
+                    driven[name] = value
 
     cocotb.start_soon(stimulus())
 
@@ -558,6 +597,49 @@ async def counters(dut):
     await h.write(TBL_CTRL, TBL_COUNTERS | (1 << 8) | (1 << 16))
     await h.read(TBL_RDATA, expect_err=1)
 
+    def ram_word(addr):
+        grid = dut.u_dut.u_counters.u_ram.g_tiles.u_grid
+        return grid.g_row_tiles[addr // 128].g_col_tiles[0].g_128x64.u_tile.u_model.mem[addr % 128]
+
+    async def preload_totals():
+        """Move total words close below 2^32 after a frame start, while the pass is in the current bank."""
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.fs.value):
+                break
+        state["fs_cycle"] = state["cycle"]
+        await RisingEdge(dut.clk)
+        picks = [vc3_counter(lane, name, t) for lane in range(2) for name in VC3_FIELDS
+                 for t in range(TUG3S)]
+        if N > 1:
+            picks = rng.sample(picks, 60)
+        picks += [0, EVT_FIXED + 2]
+        offsets = {}
+        for index in picks:
+            word = ram_word(2 * CNT + index)
+            old = int(word.value) & 0xFFFFFFFF
+            # pointer events come at most once a frame, so those words start one below the wrap
+            field = VC3_FIELDS[(index - VC3_BASE) % VC3_LANE_CNT // TUG3S] if index >= VC3_BASE else None
+            sparse = field in (None, "inc", "dec", "ndf")
+            target = (1 << 32) - 1 - (0 if sparse else rng.randrange(8))
+            word.value = target
+            offsets[index] = ((target - old) % (1 << 32), target)
+        return offsets
+
+    async def pass_length():
+        """Update running from the preload's frame start; a read is booked about 2 cycles after it samples."""
+        running = []
+        while True:
+            status = await h.read(CNT_STATUS)
+            running.append((state["cycle"] - state["fs_cycle"], bool(status & (1 << 17))))
+            if not running[-1][1]:
+                break
+        assert running[0][1], "no update running after a frame start"
+        busy = max(c for c, r in running if r)
+        assert busy <= 2 * CNT + 3 + 3 and running[-1][0] <= 2 * CNT + 3 + 6, f"update pass: {running}"
+        dut._log.info("counters: update running seen %d cycles after the frame start, %d counters", busy, CNT)
+
     checked = 0
     for interval in range(1, 4 if N == 1 else 3):
         while ((await h.read(CNT_STATUS)) & 0xFFFF) < interval:
@@ -566,13 +648,17 @@ async def counters(dut):
             pass
         status = await h.read(CNT_STATUS)
         assert status & (1 << 16) and status & 0xFFFF == interval
-        indices = range(CNT) if N == 1 else sorted(rng.sample(range(CNT), 40))
+        indices = range(CNT) if N == 1 else sorted(rng.sample(range(VC3_BASE), 40)
+                                                   + rng.sample(range(VC3_BASE, CNT), 40))
         for index in indices:
             got = await read_counter(0, index)
             assert got == model.intervals[interval - 1][index], \
                 f"interval {interval} counter {index}: {got}, expected {model.intervals[interval - 1][index]}"
             checked += 1
         assert ((await h.read(CNT_STATUS)) & 0xFFFF) == interval, "reads ran past the next second"
+        if interval == 1:
+            preloaded = await preload_totals()
+            await pass_length()
 
     # the total and current banks once the stimulus stops and its last frame is folded in
     before = (await h.read(CNT_STATUS)) & 0xFFFF
@@ -583,10 +669,18 @@ async def counters(dut):
         await RisingEdge(dut.clk)
     advanced = ((await h.read(CNT_STATUS)) & 0xFFFF) - before
     assert advanced in (0, 1)
-    for index in range(CNT):
-        assert await read_counter(2, index) == model.total[index], f"total {index}"
+    wrapped = {}
+    finals = range(CNT) if N == 1 else sorted(set(preloaded) | set(rng.sample(range(CNT), 80)))
+    for index in finals:
+        expected = (model.total[index] + preloaded.get(index, (0, 0))[0]) % (1 << 32)
+        assert await read_counter(2, index) == expected, f"total {index}"
+        if index in preloaded and expected < preloaded[index][1]:
+            field = VC3_FIELDS[(index - VC3_BASE) % VC3_LANE_CNT // TUG3S] if index >= VC3_BASE else index
+            wrapped[field] = wrapped.get(field, 0) + 1
         current = model.intervals[-1][index] if advanced == 0 else 0
         assert await read_counter(1, index) == current, f"current {index}"
+    assert set(wrapped) == set(VC3_FIELDS) | {0, EVT_FIXED + 2}, f"totals wrapped: {wrapped}"
+    dut._log.info("counters: totals wrapped %s", wrapped)
 
     # a transmit reset clears every bank and the interval count
     dut.tx_rst_in_n.value = 0
@@ -594,7 +688,7 @@ async def counters(dut):
         await RisingEdge(dut.clk)
     dut.tx_rst_in_n.value = 1
     assert (await h.read(CNT_STATUS)) & 0x1FFFF == 0
-    for index in range(0, CNT, 5):
+    for index in range(0, CNT, 5 if N == 1 else 23):
         for bank in (0, 1, 2):
             assert await read_counter(bank, index) == 0, f"bank {bank} counter {index} after reset"
     dut._log.info("counters: %d snapshot values checked", checked)
@@ -713,6 +807,41 @@ async def alarm_tree(dut):
     dut.penable.value = 0
     await settle()
     assert await h.read(LINE_EVT) & (1 << 16), "clear won over a new event"
+
+    # VC-3 status change of each lane, global bits 17 and 18
+    levels = dict(line=line_word(los=1) << 8, rx_reset=0b10, msp_east=1)
+    await h.write(GLOBAL_MASK, 0xFFFFFFFF)
+    assert await h.read(GLOBAL_MASK) == 0x7FF01, "global mask width"
+    await h.write(GLOBAL_MASK, 0)
+    await h.write(LINE_MASK + 16, 0xFFFFFFFF)
+    assert await h.read(LINE_MASK + 16) == 0x3F03FF, "line mask width"
+    await h.write(LINE_MASK + 16, 0)
+    await h.write(LINE_EVT, 0xFFFFFFFF)
+    await h.write(GLOBAL_EVT, 0xFFFFFFFF)
+    await h.write(IRQ_ENABLE, 0b10000)
+    await settle()
+    assert await h.read(GLOBAL_EVT) == 0 and int(dut.irq.value) == 0
+    for lane in (0, 1):
+        bit = 1 << (17 + lane)
+        dut.status.value = STATUS.pack(vc3_change=1 << lane, **levels)
+        await RisingEdge(dut.clk)
+        dut.status.value = STATUS.pack(**levels)
+        await settle()
+        assert await h.read(GLOBAL_EVT) == bit, f"lane {lane} VC-3 change event"
+        assert await h.read(GLOBAL_STS) == 1, "a pulse source shows in GLOBAL_STS"
+        assert int(dut.irq.value) == 0, "masked event raised irq"
+        await h.write(GLOBAL_MASK, 1 << (18 - lane))
+        await settle()
+        assert int(dut.irq.value) == 0, "the other lane's mask raised irq"
+        await h.write(GLOBAL_MASK, bit)
+        await settle()
+        assert int(dut.irq.value) == 1 and await h.read(IRQ_SUMMARY) == 0b10000
+        await h.write(GLOBAL_EVT, 1 << (18 - lane))
+        assert await h.read(GLOBAL_EVT) == bit, "W1C of the other lane cleared this one"
+        await h.write(GLOBAL_EVT, bit)
+        await settle()
+        assert await h.read(GLOBAL_EVT) == 0 and int(dut.irq.value) == 0
+        await h.write(GLOBAL_MASK, 0)
 
 
 RX_K, RX_S1, RX_OW, RX_J0 = 0x0A00, 0x0A04, 0x0A08, 0x0A10

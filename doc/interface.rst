@@ -1034,8 +1034,10 @@ of ``TBL_DESYNC`` holds the group's ``ais``, ``acq``, ``lane`` and ``avail`` fie
 for an E1, and the period field as given in :doc:`units/desync`. The other entries of the group read as zero.
 
 The counter RAM gains, for each lane and TUG-3, a B3 error counter and a received G1 REI counter, each added
-to once per frame. Group switches count as SNCP switches, and group slips as mapper or desynchronizer slips,
-in the existing counters and events.
+to once per frame, and counters of TU-3 pointer increments, decrements and NDF events. Their numbers follow
+those of release 1.0, which keep their values, and are given in :doc:`units/host` with the bits of the VC-3
+status change events. Group switches count as SNCP switches, and group slips as mapper or desynchronizer
+slips, in the existing counters and events.
 
 Resets of the group paths
 ~~~~~~~~~~~~~~~~~~~~~~~~~

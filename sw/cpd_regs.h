@@ -40,15 +40,64 @@
 #define CPD_TBL_J1_TX              6u
 #define CPD_TBL_J1_EXP             7u
 #define CPD_TBL_J1_RX              8u
+#define CPD_TBL_GROUP              9u
 #define CPD_TBL_DESYNC             10u
 #define CPD_TBL_MAPPER             11u
 #define CPD_TBL_COUNTERS           12u
 #define CPD_TBL_HO_STS             13u
+#define CPD_TBL_TUG3               14u
+#define CPD_TBL_VC3_STS            15u
+#define CPD_TBL_VC3_J1_TX          16u
+#define CPD_TBL_VC3_J1_EXP         17u
+#define CPD_TBL_VC3_J1_RX          18u
 #define CPD_TBL_J2_EXP_LANE_B      (1u << 15)
+#define CPD_TBL_LANE_B             (1u << 15)
 #define CPD_J1_RX_INDEX(l, s, b)   ((((uint32_t)(l) & 0x1u) << 10) | (((uint32_t)(s) & 0xFu) << 6) | ((uint32_t)(b) & 0x3Fu))
 #define CPD_J1_RX_BYTE(v)          ((v) & 0xFFu)
 #define CPD_J1_RX_ACCEPTED         (1u << 8)
 #define CPD_J1_RX_LEN64            (1u << 9)
+
+/* group and TUG-3 tables, g = group, t = 3 x slot + k */
+#define CPD_GROUP_INDEX(g)         ((uint32_t)(g) & 0x3Fu)
+#define CPD_GROUP_MODE(v)          ((uint32_t)(v) & 0x3u)
+#define CPD_GROUP_ADD(a)           (((uint32_t)(a) & 0xFFu) << 8)
+#define CPD_GROUP_DROP_A(a)        (((uint32_t)(a) & 0xFFu) << 16)
+#define CPD_GROUP_DROP_B(a)        (((uint32_t)(a) & 0xFFu) << 24)
+#define CPD_GROUP_ADDR(slot, k)    ((1u << 7) | (((uint32_t)(slot) & 0xFu) << 2) | ((uint32_t)(k) & 0x3u))
+#define CPD_GROUP_ADDR_ENABLE      (1u << 7)
+#define CPD_TRIB_E1                0u
+#define CPD_TRIB_E3                1u
+#define CPD_TRIB_DS3               2u
+#define CPD_TUG3_NUM(slot, k)      (3u * (uint32_t)(slot) + ((uint32_t)(k) & 0x3u))
+#define CPD_TUG3_INDEX(t)          ((uint32_t)(t) & 0x3Fu)
+#define CPD_TUG3_ADD_TU3           (1u << 0)
+#define CPD_TUG3_A_TU3             (1u << 1)
+#define CPD_TUG3_B_TU3             (1u << 2)
+
+/* VC-3 status and traces, lane = 0 copy A or 1 copy B */
+#define CPD_VC3_STS_INDEX(lane, t, w) ((((uint32_t)(lane) & 0x1u) << 15) | (2u * ((uint32_t)(t) & 0x3Fu)) | ((uint32_t)(w) & 0x1u))
+#define CPD_VC3_STS_AIS            (1u << 0)
+#define CPD_VC3_STS_LOP            (1u << 1)
+#define CPD_VC3_STS_UNEQ           (1u << 2)
+#define CPD_VC3_STS_TIM            (1u << 3)
+#define CPD_VC3_STS_PLM            (1u << 4)
+#define CPD_VC3_STS_B3_EXC         (1u << 5)
+#define CPD_VC3_STS_B3_DEG         (1u << 6)
+#define CPD_VC3_STS_RDI            (1u << 7)
+#define CPD_VC3_STS_C2(v)          (((v) >> 8) & 0xFFu)
+#define CPD_VC3_STS_MSP_HIT        (1u << 16)
+#define CPD_VC3_STS_STATE(v)       (((v) >> 18) & 0x3u)
+#define CPD_VC3_STS_STATE_NORM     0u
+#define CPD_VC3_STS_STATE_AIS      1u
+#define CPD_VC3_STS_STATE_LOP      2u
+#define CPD_VC3_STS_PTR(v)         (((v) >> 20) & 0x3FFu)
+#define CPD_VC3_STS_B3_COUNT(v)    ((v) & 0xFFFFu)
+#define CPD_VC3_STS_REI_COUNT(v)   (((v) >> 16) & 0xFFFFu)
+#define CPD_VC3_J1_TX_INDEX(g, b)  ((64u * ((uint32_t)(g) & 0x3Fu)) | ((uint32_t)(b) & 0x3Fu))
+#define CPD_VC3_J1_INDEX(lane, t, b) ((((uint32_t)(lane) & 0x1u) << 15) | (64u * ((uint32_t)(t) & 0x3Fu)) | ((uint32_t)(b) & 0x3Fu))
+#define CPD_VC3_J1_RX_BYTE(v)      ((v) & 0xFFu)
+#define CPD_VC3_J1_RX_ACCEPTED     (1u << 8)
+#define CPD_VC3_J1_RX_LEN64        (1u << 9)
 
 /* transmit dcc, p = 0 west or 1 east, k = 0 dccr or 1 dccm */
 #define CPD_DCC_TX_DATA(p, k)      (0x0040u + 16u * (p) + 8u * (k))
@@ -149,6 +198,9 @@
 #define CPD_LO_J2_SEL_SLOT(v)      (((uint32_t)(v) & 0xFu) << 8)
 #define CPD_LO_J2_SEL_LANE_B       (1u << 16)
 
+#define CPD_VC3                    0x01F4u
+#define CPD_VC3_J1_LEN64           (1u << 0)
+
 #define CPD_XC_TX(s)               (0x0200u + 4u * (s))
 #define CPD_XC_A(s)                (0x0240u + 4u * (s))
 #define CPD_XC_B(s)                (0x0280u + 4u * (s))
@@ -202,6 +254,8 @@
 #define CPD_GLOBAL_MAPPER_SLIP     (1u << 14)
 #define CPD_GLOBAL_COMMIT_DONE     (1u << 15)
 #define CPD_GLOBAL_J2_CHANGE       (1u << 16)
+#define CPD_GLOBAL_VC3_CHANGE_A    (1u << 17)
+#define CPD_GLOBAL_VC3_CHANGE_B    (1u << 18)
 
 #define CPD_HO_SUMMARY             0x0840u
 #define CPD_HO_MASK(l)             (0x0844u + 4u * (l))
@@ -259,6 +313,12 @@
 #define CPD_CNT_DESYNC_SLIP(n)     (CPD_CNT_EVT_BASE(n) + 3u)
 #define CPD_CNT_MAPPER_SLIP(n)     (CPD_CNT_EVT_BASE(n) + 4u)
 #define CPD_CNT_DCC_OVF(n, l, k)   (CPD_CNT_EVT_BASE(n) + 5u + 2u * (l) + (k))
-#define CPD_CNT_COUNT(n)           (15u + 12u * (n))
+#define CPD_CNT_VC3_BASE(n, l)     (15u + 12u * (n) + 15u * (n) * (l))
+#define CPD_CNT_VC3_B3(n, l, t)    (CPD_CNT_VC3_BASE(n, l) + (t))
+#define CPD_CNT_VC3_REI(n, l, t)   (CPD_CNT_VC3_BASE(n, l) + 3u * (n) + (t))
+#define CPD_CNT_TU3_INC(n, l, t)   (CPD_CNT_VC3_BASE(n, l) + 6u * (n) + (t))
+#define CPD_CNT_TU3_DEC(n, l, t)   (CPD_CNT_VC3_BASE(n, l) + 9u * (n) + (t))
+#define CPD_CNT_TU3_NDF(n, l, t)   (CPD_CNT_VC3_BASE(n, l) + 12u * (n) + (t))
+#define CPD_CNT_COUNT(n)           (15u + 42u * (n))
 
 #endif

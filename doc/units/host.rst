@@ -473,6 +473,11 @@ Both copies leave reset with the values in the table below.
      - 16
      - 0
      - ``lo.j2_sel.lane`` (0 copy A, 1 copy B)
+   * - 0x01F4
+     - ``VC3``
+     - 0
+     - 0
+     - ``vc3.j1_len64``, 64-byte VC-3 traces
    * - 0x0200 + 4s
      - ``XC_TX``
      - 2:0
@@ -589,6 +594,10 @@ request is issued. Table writes that a unit holds during its commit copy-back ke
      - 8
      - none
      - host, read only
+   * - ``TBL_GROUP``
+     - 9
+     - 0
+     - VC-12 cross-connect
    * - ``TBL_DESYNC``
      - 10
      - 5
@@ -605,9 +614,30 @@ request is issued. Table writes that a unit holds during its commit copy-back ke
      - 13
      - 4
      - HO POH generator
+   * - ``TBL_TUG3``
+     - 14
+     - 0
+     - VC-12 cross-connect
+   * - ``TBL_VC3_STS``
+     - 15
+     - 2 if index bit 15 is 0, else 3
+     - low-order lane A or B
+   * - ``TBL_VC3_J1_TX``
+     - 16
+     - 1
+     - mapper
+   * - ``TBL_VC3_J1_EXP``
+     - 17
+     - 2 if index bit 15 is 0, else 3
+     - low-order lane A or B
+   * - ``TBL_VC3_J1_RX``
+     - 18
+     - 2 if index bit 15 is 0, else 3
+     - low-order lane A or B
 
-The index is passed to the owner unchanged, bit 15 included. Numbers 9, 14 and 15 are refused. The
-layout of each unit's tables is given in that unit's document.
+The index is passed to the owner unchanged, bit 15 included. Numbers 19 to 31 are refused. The
+layout of each unit's tables is given in that unit's document, and that of the group, TUG-3 and VC-3
+tables in :doc:`../interface`.
 
 Performance counters
 --------------------
@@ -619,13 +649,19 @@ one-second interval, the interval in progress, and a running total since reset. 
 
 An interval begins at a cycle with ``tm_i.sec`` = 1 and ends before the next one. The first interval
 begins when the unit leaves reset. A contribution belongs to the interval in which its ``rpt_valid_i``,
-``ho_cnt_valid_i`` or status pulse arrives. Contributions gathered during a transmit frame are added to the
-current bank and to the total in one pass that starts at the next frame start and takes 2 x (15 + 12N) + 2
-cycles. At a second boundary that pass closes the interval, then the snapshot and current banks swap, the
-new current bank reads as zero, and ``CNT_STATUS`` increments and sets snapshot valid. A counter read that
-arrives during a pass waits for it to finish. Until the first boundary the snapshot bank reads as zero.
+``ho_cnt_valid_i``, ``vc3_cnt_valid_i`` or status pulse arrives. Contributions gathered during a transmit
+frame are added to the current bank and to the total in one pass that starts at the next frame start and
+takes 2 x (15 + 42N) + 3 cycles (117 in the small build and 1,377 in the large build, against frames of
+2,430 and 38,880 cycles). The pass reads one counter per cycle and writes it back two cycles later, because
+the word read is registered before the add. At a second boundary that pass closes the interval, then the
+snapshot and current banks swap, the new current bank reads as zero, and ``CNT_STATUS`` increments and sets
+snapshot valid. ``CNT_STATUS`` bit 17 is set from the cycle after the frame start to the last write of the
+pass. A counter read that arrives during a pass waits for it to finish. Until the first boundary the
+snapshot bank reads as zero.
 
-With ``C`` = 3 + 5N counters per line, the counters are numbered as follows.
+With ``C`` = 3 + 5N counters per line, ``E`` = 15 + 12N and ``T`` = 3N TUG-3s per lane, the counters are
+numbered as follows. Lane l is 0 for copy A and 1 for copy B, and t is the TUG-3 number of
+:doc:`../interface` (3 x slot + k).
 
 .. list-table::
    :header-rows: 1
@@ -678,8 +714,23 @@ With ``C`` = 3 + 5N counters per line, the counters are numbered as follows.
    * - 2C + 2N + 5 + 2l + k
      - Received DCC overflows, line l, k = 0 DCCR, k = 1 DCCM
      - 1 per pulse
+   * - E + 5Tl + t
+     - VC-3 B3 errors, lane l, TUG-3 t
+     - ``vc3_cnt_i[l][t].b3_err``
+   * - E + 5Tl + T + t
+     - VC-3 received G1 REI, lane l, TUG-3 t
+     - ``vc3_cnt_i[l][t].rei``
+   * - E + 5Tl + 2T + t
+     - TU-3 pointer increments, lane l, TUG-3 t
+     - ``vc3_cnt_i[l][t].inc``
+   * - E + 5Tl + 3T + t
+     - TU-3 pointer decrements, lane l, TUG-3 t
+     - ``vc3_cnt_i[l][t].dec``
+   * - E + 5Tl + 4T + t
+     - TU-3 NDF events, lane l, TUG-3 t
+     - ``vc3_cnt_i[l][t].ndf``
 
-The list has 15 + 12N counters (27 in the small build, 207 in the large build).
+The list has 15 + 42N counters (57 in the small build, 687 in the large build).
 
 Alarm tree
 ----------
@@ -840,6 +891,12 @@ Pulse sources read as 0 in ``LINE_STS``.
    * - 16
      - Accepted J2 of the selected VC-12 changed
      - pulse
+   * - 17
+     - VC-3 status change, low-order lane A (``status_i.vc3_change[0]``)
+     - pulse
+   * - 18
+     - VC-3 status change, low-order lane B (``status_i.vc3_change[1]``)
+     - pulse
 
 Receive section status
 ----------------------
@@ -922,18 +979,22 @@ and from sums of the stimulus kept by the test.
      - Identification, one wait state, every refusal rule, ``pready`` low through reset and an access
        started in the first cycle after reset
    * - ``config_registers``
-     - Reset value and field mask of every configuration register in both copies, refusal while pending
+     - Reset value and field mask of every configuration register in both copies, refusal while pending,
+       ``vc3.j1_len64`` on ``cfg_o`` after each commit
    * - ``commit_at_frame_start``
      - The active copy changes only in a frame-start cycle, once per commit, ``commit_o`` and toggle
        timing, pending held by an owner's busy bit, commit-done event
    * - ``table_access``
-     - Routing of all 16 table numbers, request held until ready, read data, refusals, waiting read of
-       ``TBL_RDATA``, writes refused while busy
+     - Routing of all 32 table numbers with index bit 15 clear and set, request held until ready, read
+       data, refusals, waiting read of ``TBL_RDATA``, writes refused while busy
    * - ``counters``
      - Snapshot banks over three one-second intervals (two in the large build) against the stimulus sums,
-       the current and total banks once the stimulus stops, refused indices, clearing by a transmit reset
+       the VC-3 counters of both lanes among them, the length of the update pass, the current and total
+       banks once the stimulus stops, totals carried across 2^32 from words moved close to it by the
+       testbench, refused indices, clearing by a transmit reset
    * - ``alarm_tree``
-     - Levels, edge and pulse events, W1C, a clear meeting a new event, masks, summaries and ``irq``
+     - Levels, edge and pulse events, W1C, a clear meeting a new event, masks and their implemented bits,
+       summaries and ``irq``, the VC-3 status change events of both lanes
    * - ``receive_status``
      - ``RX_K``, ``RX_S1``, ``RX_OW`` and ``RX_J0`` against the reports played, the orderwire event, the
        K1/K2 event for reports that change ``RX_K`` without ``k_change`` (to zero among them) and none for an

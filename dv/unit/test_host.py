@@ -295,13 +295,13 @@ async def config_registers(dut):
     assert await h.read(COMMIT_COUNT) == 1
     assert int(dut.cfg_j1_len64.value) == written[0x01F4], "vc3.j1_len64 of the active copy"
 
-    # VC3 bit 0 alone, set and cleared through a commit each
-    for value in (1, 0):
-        await h.write(0x01F4, 0xFFFFFFFE | value)
-        assert await h.read(0x01F4) == value
-        await h.write(COMMIT, 1)
-        await h.wait_commit()
-        assert await h.read(0x05F4) == value and int(dut.cfg_j1_len64.value) == value
+    # the other value of VC3 bit 0 through one more commit, with every unused bit set
+    value = written[0x01F4] ^ 1
+    await h.write(0x01F4, 0xFFFFFFFE | value)
+    assert await h.read(0x01F4) == value
+    await h.write(COMMIT, 1)
+    await h.wait_commit()
+    assert await h.read(0x05F4) == value and int(dut.cfg_j1_len64.value) == value
 
 
 @cocotb.test()

@@ -20,7 +20,18 @@ module cpd_lo_rx
     input  cpd_reg_req_t   reg_req_i,
     output cpd_reg_rsp_t   reg_rsp_o,
     output cpd_j2_acc_t    j2_o,
-    output logic           change_o
+    output logic           change_o,
+
+    // TU-3 path
+    input  cpd_ho_sts_t   [    N-1:0]               ho_sts_i       [2],
+    input  cpd_grp_tbl_t                            grp_i,
+    input  logic                                    j1_len64_i,
+    output cpd_vc3_beat_t                           vc3_o,
+    output cpd_vc3_def_t  [TUG3S-1:0]               vc3_def_o,
+    output logic                                    vc3_cnt_valid_o,
+    output cpd_vc3_cnt_t  [TUG3S-1:0]               vc3_cnt_o,
+    output logic          [    N-1:0][C3_ADJ_W-1:0] au_adj_o,
+    output logic                                    vc3_change_o
 );
 
   localparam int unsigned EXP_DEPTH = E1S * 16;
@@ -39,6 +50,14 @@ module cpd_lo_rx
       if (int'(pos) >= int'(s * TU12_PER_VC4)) slot = slot_t'(s);
     end
     return slot;
+  endfunction
+
+  function automatic tug3_t tug3_of(tpos_t pos);
+    int unsigned rest;
+    logic [1:0] k;
+    rest = int'(pos) - int'(slot_of(pos)) * int'(TU12_PER_VC4);
+    k = (rest >= 42) ? 2'd2 : ((rest >= 21) ? 2'd1 : 2'd0);
+    return tug3_index(slot_of(pos), k);
   endfunction
 
   // input register
@@ -135,6 +154,36 @@ module cpd_lo_rx
 
   assign slot_down = slot_ais | slot_hit;
 
+  // TU-3 path, which also holds this copy's TUG-3 structure
+  logic         [TUG3S-1:0] tu3;
+  cpd_reg_rsp_t             vc3_rsp;
+  logic                     vc3_busy;
+
+  cpd_lo_vc3 #(
+      .LANE(LANE)
+  ) u_vc3 (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_i          (cfg_i),
+      .j1_len64_i     (j1_len64_i),
+      .beat_i         (beat_i),
+      .from_i         (from_i),
+      .ho_sts_i       (ho_sts_i),
+      .grp_i          (grp_i),
+      .hit_i          (slot_hit),
+      .commit_i       (commit_i),
+      .commit_busy_o  (vc3_busy),
+      .reg_req_i      (reg_req_i),
+      .reg_rsp_o      (vc3_rsp),
+      .tu3_o          (tu3),
+      .vc3_o          (vc3_o),
+      .vc3_def_o      (vc3_def_o),
+      .vc3_cnt_valid_o(vc3_cnt_valid_o),
+      .vc3_cnt_o      (vc3_cnt_o),
+      .au_adj_o       (au_adj_o),
+      .vc3_change_o   (vc3_change_o)
+  );
+
   // column decode from the labels
   /* verilator lint_off UNUSEDSIGNAL */
   // poh and stuff columns carry no TU-12 byte, so only tu is tested
@@ -149,7 +198,7 @@ module cpd_lo_rx
   always_comb begin
     col_info = vc4_col_info(beat_q.side.vc4_col);
     dec_tu_col = beat_q.pl && col_info.tu && (int'(beat_q.side.vc4_row) < int'(ROWS));
-    dec_tu = dec_tu_col && beat_q.side.mf_valid;
+    dec_tu = dec_tu_col && beat_q.side.mf_valid && !tu3[tug3_index(beat_q.pos.slot, col_info.k)];
     dec_pos  = tpos_t'(int'(beat_q.pos.slot) * 63 + int'(col_info.k) * 21 + int'(col_info.l) * 3 +
                        int'(col_info.m));
     dec_src_pos = tpos_t'(int'(from_q.slot) * 63 + int'(col_info.k) * 21 + int'(col_info.l) * 3 +
@@ -414,7 +463,7 @@ module cpd_lo_rx
   end
 
   assign busy = init | commit_i | commit_pending | copying;
-  assign commit_busy_o = busy;
+  assign commit_busy_o = busy | vc3_busy;
 
   // host table access
   tpos_t                     host_pos;
@@ -428,10 +477,13 @@ module cpd_lo_rx
   logic                      req_exp;
   logic                      req_sts;
   logic         [      14:0] req_exp_index;
+  logic                      req_vc3;
+  logic                      host_tu3;
 
   assign req_exp       = reg_req_i.tbl == TBL_J2_EXP;
   assign req_sts       = reg_req_i.tbl == TBL_OWN_STS;
   assign req_exp_index = reg_req_i.index[14:0];
+  assign req_vc3       = reg_req_i.tbl inside {TBL_VC3_STS, TBL_VC3_J1_EXP, TBL_VC3_J1_RX};
   assign host_pos      = tpos_t'(reg_req_i.index >> 1);
 
   always_comb begin
@@ -459,12 +511,14 @@ module cpd_lo_rx
       host_sts_read <= 1'b0;
       host_slot_ais <= 1'b0;
       host_slot_hit <= 1'b0;
+      host_tu3      <= 1'b0;
     end else begin
       unique case (host_state)
         HOST_IDLE: begin
           rsp <= '0;
-          if (reg_req_i.valid && !init) begin
+          if (reg_req_i.valid && !init && !req_vc3) begin
             host_word     <= reg_req_i.index[0];
+            host_tu3      <= tu3[tug3_of(host_pos)];
             host_sts_read <= req_sts;
             host_slot_ais <= slot_ais[slot_of(host_pos)];
             host_slot_hit <= slot_hit[slot_of(host_pos)];
@@ -485,7 +539,9 @@ module cpd_lo_rx
         end
 
         HOST_READ: begin
-          if (host_sts_read) begin
+          if (host_sts_read && host_tu3) begin
+            rsp.rdata <= '0;
+          end else if (host_sts_read) begin
             rsp.rdata <= host_word ? host_rdata[63:32] :
                          (host_rdata[31:0] | (REG_DATA_W'(host_slot_ais) << STS_AIS_BIT) |
                           (REG_DATA_W'(host_slot_hit) << STS_HIT_BIT));
@@ -503,6 +559,7 @@ module cpd_lo_rx
     end
   end
 
+  // the TU-3 path answers its own tables, so at most one of the two responses is ready
   always_comb begin
     reg_rsp_o       = rsp;
     reg_rsp_o.ready = (host_state == HOST_DONE);
@@ -510,6 +567,7 @@ module cpd_lo_rx
       reg_rsp_o.err   = 1'b0;
       reg_rsp_o.rdata = '0;
     end
+    reg_rsp_o = reg_rsp_o | vc3_rsp;
   end
 
   // VC-12 monitor and status RAMs
@@ -560,6 +618,13 @@ module cpd_lo_rx
   // a slot in AU-AIS or squelch shows TU-AIS on all its positions at once, and a hit only to the
   // selector, because a local switch is no defect that the far end or the host should see
   logic [N-1:0] slot_ais_last;
+  logic [N-1:0] slot_tu12;
+
+  always_comb begin
+    for (int s = 0; s < int'(N); s++) begin
+      slot_tu12[s] = !(&tu3[s*3+:3]);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -571,7 +636,7 @@ module cpd_lo_rx
       sts_slot_ais  <= slot_down[slot_of(sts_addr_i)];
       pub_slot_ais  <= slot_ais[slot_of(pub_addr_i)];
       slot_ais_last <= slot_ais;
-      change_o      <= mon_change | (slot_ais != slot_ais_last);
+      change_o      <= mon_change | (((slot_ais ^ slot_ais_last) & slot_tu12) != '0);
     end
   end
 
@@ -659,6 +724,9 @@ module cpd_lo_rx
   a_hit_no_change :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
     !mon_change && slot_ais == slot_ais_last |=> !change_o);
+  a_one_responder :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+    !(host_state == HOST_DONE && vc3_rsp.ready));
   a_hit_word :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
     host_state == HOST_READ && host_sts_read && !host_word |=> reg_rsp_o.rdata[STS_HIT_BIT] == req_hit);

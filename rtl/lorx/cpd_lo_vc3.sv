@@ -1,0 +1,685 @@
+module cpd_lo_vc3
+  import cpd_pkg::*;
+#(
+    parameter int unsigned LANE = 0
+) (
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  cpd_cfg_lo_t                             cfg_i,
+    input  logic                                    j1_len64_i,
+    input  cpd_tx_beat_t                            beat_i,
+    input  cpd_xc_from_t                            from_i,
+    input  cpd_ho_sts_t   [    N-1:0]               ho_sts_i       [2],
+    /* verilator lint_off UNUSEDSIGNAL */
+    // only this copy's TUG-3 structure is used, the group entries belong to the desynchronizer
+    input  cpd_grp_tbl_t                            grp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic          [    N-1:0]               hit_i,
+    input  logic                                    commit_i,
+    output logic                                    commit_busy_o,
+    input  cpd_reg_req_t                            reg_req_i,
+    output cpd_reg_rsp_t                            reg_rsp_o,
+    output logic          [TUG3S-1:0]               tu3_o,
+    output cpd_vc3_beat_t                           vc3_o,
+    output cpd_vc3_def_t  [TUG3S-1:0]               vc3_def_o,
+    output logic                                    vc3_cnt_valid_o,
+    output cpd_vc3_cnt_t  [TUG3S-1:0]               vc3_cnt_o,
+    output logic          [    N-1:0][C3_ADJ_W-1:0] au_adj_o,
+    output logic                                    vc3_change_o
+);
+
+  localparam int unsigned TRACE_W = 6;
+  localparam int unsigned TRACE_LEN = 64;
+  localparam int unsigned EXP_W = TUG3_W + TRACE_W;
+  localparam int unsigned EXP_DEPTH = TUG3S * TRACE_LEN;
+  localparam int unsigned BLOCK_W = 7;
+  localparam int unsigned TU3_LAT = 6;
+  localparam int unsigned CNT_LAT = 3;
+  localparam int unsigned ARM_LAT = 4;
+  localparam int unsigned HOST_BITS = 8;
+  localparam int unsigned INDEX_W = 15;
+
+  // input register
+  /* verilator lint_off UNUSEDSIGNAL */
+  // only the position, pointer flags and frame start are used here
+  cpd_tx_beat_t beat_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_q <= '0;
+    end else begin
+      beat_q <= beat_i;
+    end
+  end
+
+  // structure of this copy, taken at the lane's own frame start
+  logic [TUG3S-1:0] tu3_q;
+  logic [TUG3S-1:0] tu3_last;
+  logic [TUG3S-1:0] tu3_new;
+  logic [TUG3S-1:0] tu3_out;
+  logic [TUG3S-1:0] arm;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tu3_q    <= '0;
+      tu3_last <= '0;
+    end else begin
+      tu3_last <= tu3_q;
+      if (beat_i.pos.fs) begin
+        for (int t = 0; t < int'(TUG3S); t++) begin
+          tu3_q[t] <= ((LANE == 0) ? grp_i.tug3[t].a : grp_i.tug3[t].b) == TUG3_TU3;
+        end
+      end
+    end
+  end
+
+  assign tu3_new = tu3_q & ~tu3_last;
+  assign tu3_o   = tu3_q;
+
+  // the arm waits until the last bytes of the old frame have left the interpreter's input stages
+  cpd_pipe #(
+      .T    (logic [TUG3S-1:0]),
+      .DEPTH(ARM_LAT)
+  ) u_arm_pipe (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (tu3_new),
+      .q_o  (arm)
+  );
+
+  cpd_pipe #(
+      .T    (logic [TUG3S-1:0]),
+      .DEPTH(TU3_LAT)
+  ) u_tu3_pipe (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (tu3_q),
+      .q_o  (tu3_out)
+  );
+
+  // HO squelch other than LOM
+  /* verilator lint_off UNUSEDSIGNAL */
+  // AIS, LOP, RDI and the concatenation flag do not bear on the squelch
+  cpd_ho_sts_t         src_sts;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                src_lom;
+  logic                src_other;
+  logic                excuse_now;
+  logic                squelch_now;
+  logic        [N-1:0] excuse_q;
+  logic        [N-1:0] ho_squelch;
+  logic        [N-1:0] line_source;
+
+  // the status runs ahead of the beats, so an excuse lasts until the squelch has left the stream
+  always_comb begin
+    src_sts     = ho_sts_i[from_i.east][from_i.slot];
+    src_lom     = from_i.line && src_sts.lom;
+    src_other   = !from_i.line || src_sts.tim || src_sts.uneq || src_sts.plm;
+    excuse_now  = !src_other && (src_lom || (excuse_q[beat_i.pos.slot] && beat_i.side.squelch));
+    squelch_now = beat_i.side.squelch && !excuse_now;
+    ho_squelch  = {N{squelch_now}};
+    line_source = {N{from_i.line}};
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      excuse_q <= '0;
+    end else if (!beat_i.soh) begin
+      excuse_q[beat_i.pos.slot] <= excuse_now;
+    end
+  end
+
+  // TU-3 pointer interpreters
+  cpd_vc3_beat_t             tu3_beat;
+  cpd_vc3_beat_t             mon_in;
+  logic                      tu3_fs;
+  cpd_tu3_sts_t  [TUG3S-1:0] tu3_sts;
+  cpd_tu3_sts_t  [TUG3S-1:0] tu3_host;
+  logic          [TUG3S-1:0] ptr_inc;
+  logic          [TUG3S-1:0] ptr_dec;
+  logic          [TUG3S-1:0] ptr_ndf;
+
+  cpd_lo_tu3 u_tu3 (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .beat_i       (beat_i),
+      .ho_squelch_i (ho_squelch),
+      .line_source_i(line_source),
+      .arm_i        (arm),
+      .vc3_o        (tu3_beat),
+      .fs_o         (tu3_fs),
+      .sts_o        (tu3_sts),
+      .host_sts_o   (tu3_host),
+      .ptr_inc_o    (ptr_inc),
+      .ptr_dec_o    (ptr_dec),
+      .ptr_ndf_o    (ptr_ndf)
+  );
+
+  always_comb begin
+    mon_in       = tu3_beat;
+    mon_in.valid = tu3_beat.valid && tu3_out[tu3_beat.tug3];
+  end
+
+  // frame count of the lane's stream, equal to the transmit frame count since both start with the reset
+  logic [BLOCK_W-1:0] frame_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_q <= '0;
+    end else if (tu3_fs) begin
+      frame_q <= frame_q + 1'b1;
+    end
+  end
+
+  // VC-3 path monitor
+  logic                exp_re;
+  logic  [  EXP_W-1:0] exp_addr;
+  byte_t               exp_byte;
+  logic                cnt_valid;
+  tug3_t               cnt_tug3;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the count beat carries zero errors when its B3 was not checked, and consequent AIS is seen on vc3_o
+  logic                cnt_b3;
+  logic  [  TUG3S-1:0] mon_squelch;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic  [        3:0] cnt_b3_err;
+  logic                cnt_rei;
+  logic  [        3:0] cnt_rei_val;
+  logic  [  TUG3S-1:0] mon_tim;
+  logic  [  TUG3S-1:0] mon_uneq;
+  logic  [  TUG3S-1:0] mon_plm;
+  logic  [  TUG3S-1:0] mon_rdi;
+  logic  [  TUG3S-1:0] mon_exc;
+  logic  [  TUG3S-1:0] mon_deg;
+  tug3_t               c2_addr;
+  byte_t               c2_byte;
+  logic                c2_valid;
+  tug3_t               trace_sel;
+  logic  [TRACE_W-1:0] trace_idx;
+  byte_t               trace_byte;
+  logic                trace_valid;
+  logic                trace_long;
+  logic                trace_change;
+
+  cpd_lo_vc3_mon u_mon (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg_i         (cfg_i),
+      .j1_len64_i    (j1_len64_i),
+      .vc3_i         (mon_in),
+      .fs_i          (tu3_fs),
+      .frame_i       (frame_q),
+      .tu3_sts_i     (tu3_sts),
+      .exp_re_o      (exp_re),
+      .exp_addr_o    (exp_addr),
+      .exp_i         (exp_byte),
+      .vc3_o         (vc3_o),
+      .cnt_valid_o   (cnt_valid),
+      .cnt_tug3_o    (cnt_tug3),
+      .cnt_b3_o      (cnt_b3),
+      .cnt_b3_err_o  (cnt_b3_err),
+      .cnt_rei_o     (cnt_rei),
+      .cnt_rei_val_o (cnt_rei_val),
+      .tim_o         (mon_tim),
+      .uneq_o        (mon_uneq),
+      .plm_o         (mon_plm),
+      .rdi_o         (mon_rdi),
+      .exc_o         (mon_exc),
+      .deg_o         (mon_deg),
+      .squelch_o     (mon_squelch),
+      .sts_addr_i    (c2_addr),
+      .c2_o          (c2_byte),
+      .c2_valid_o    (c2_valid),
+      .trace_sel_i   (trace_sel),
+      .trace_idx_i   (trace_idx),
+      .trace_byte_o  (trace_byte),
+      .trace_valid_o (trace_valid),
+      .trace_long_o  (trace_long),
+      .trace_change_o(trace_change)
+  );
+
+  // counts per frame of the drop copy stream, and the host's wrapping totals
+  logic                           cnt_fs;
+  cpd_vc3_cnt_t [TUG3S-1:0]       frame_cnt;
+  logic         [TUG3S-1:0][15:0] b3_total;
+  logic         [TUG3S-1:0][15:0] rei_total;
+
+  cpd_pipe #(
+      .T    (logic),
+      .DEPTH(CNT_LAT)
+  ) u_cnt_fs_pipe (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (tu3_fs),
+      .q_o  (cnt_fs)
+  );
+
+  function automatic logic [3:0] sat_add(logic [3:0] a, logic [3:0] b);
+    logic [4:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return sum[4] ? 4'hF : sum[3:0];
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_cnt       <= '0;
+      vc3_cnt_o       <= '0;
+      vc3_cnt_valid_o <= 1'b0;
+      b3_total        <= '0;
+      rei_total       <= '0;
+    end else begin
+      vc3_cnt_valid_o <= cnt_fs;
+      for (int t = 0; t < int'(TUG3S); t++) begin
+        cpd_vc3_cnt_t base;
+        logic         mine;
+        base = cnt_fs ? '0 : frame_cnt[t];
+        mine = cnt_valid && (cnt_tug3 == tug3_t'(t));
+        if (cnt_fs) vc3_cnt_o[t] <= tu3_out[t] ? frame_cnt[t] : '0;
+        if (mine) begin
+          base.b3_err = sat_add(base.b3_err, cnt_b3_err);
+          if (cnt_rei) base.rei = sat_add(base.rei, cnt_rei_val);
+          b3_total[t]  <= b3_total[t] + 16'(cnt_b3_err);
+          rei_total[t] <= rei_total[t] + 16'(cnt_rei ? cnt_rei_val : 4'd0);
+        end
+        base.inc = base.inc | ptr_inc[t];
+        base.dec = base.dec | ptr_dec[t];
+        base.ndf = base.ndf | ptr_ndf[t];
+        frame_cnt[t] <= base;
+      end
+    end
+  end
+
+  // defects for the selector and the add G1, and the host view
+  logic [TUG3S-1:0][HOST_BITS-1:0] host_bits;
+  logic [TUG3S-1:0][HOST_BITS-1:0] host_last;
+  logic [TUG3S-1:0][TU3_PTR_W-1:0] act_ptr;
+  logic [TUG3S-1:0]                hit_tug3;
+
+  always_comb begin
+    for (int t = 0; t < int'(TUG3S); t++) begin
+      hit_tug3[t] = hit_i[t/int'(TUG3_PER_VC4)];
+      host_bits[t] = tu3_out[t] ? {
+        mon_rdi[t],
+        mon_deg[t],
+        mon_exc[t],
+        mon_plm[t],
+        mon_tim[t],
+        mon_uneq[t],
+        tu3_host[t].lop,
+        tu3_host[t].ais
+      } : '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vc3_def_o    <= '0;
+      host_last    <= '0;
+      vc3_change_o <= 1'b0;
+    end else begin
+      host_last    <= host_bits;
+      vc3_change_o <= host_bits != host_last;
+      for (int t = 0; t < int'(TUG3S); t++) begin
+        logic hit;
+        hit = hit_tug3[t];
+        vc3_def_o[t] <= '0;
+        if (tu3_out[t]) begin
+          vc3_def_o[t] <= '{
+              ais: tu3_sts[t].ais || hit,
+              lop: tu3_sts[t].lop && !hit,
+              uneq: mon_uneq[t],
+              plm: mon_plm[t],
+              tim: mon_tim[t],
+              exc: mon_exc[t],
+              deg: mon_deg[t],
+              rdi_tx: tu3_host[t].ais || tu3_host[t].lop || mon_uneq[t] || mon_tim[t]
+          };
+        end
+      end
+    end
+  end
+
+  // pointer in force of each TUG-3's last issued byte
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      act_ptr <= '0;
+    end else if (tu3_beat.valid) begin
+      act_ptr[tu3_beat.tug3] <= tu3_beat.ptr;
+    end
+  end
+
+  // AU-4 adjustments of the lane's stream, per slot
+  logic  adj_row;
+  slot_t adj_slot;
+  col_t  adj_h3;
+  col_t  adj_after;
+
+  always_comb begin
+    adj_slot  = beat_q.pos.slot;
+    adj_row   = (beat_q.pos.row == ROW_W'(3)) && !beat_q.side.au_ais;
+    adj_h3    = col_t'(6 * N) + col_t'(adj_slot);
+    adj_after = col_t'(9 * N) + col_t'(adj_slot);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      au_adj_o <= '0;
+    end else if (adj_row) begin
+      if (beat_q.hptr && beat_q.pl && (beat_q.pos.col == adj_h3)) begin
+        au_adj_o[adj_slot] <= au_adj_o[adj_slot] - 1'b1;
+      end
+      if (!beat_q.hptr && !beat_q.soh && !beat_q.pl && (beat_q.pos.col == adj_after)) begin
+        au_adj_o[adj_slot] <= au_adj_o[adj_slot] + 1'b1;
+      end
+    end
+  end
+
+  // reset sweep of the expected trace banks
+  logic             init;
+  logic [EXP_W-1:0] init_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init       <= 1'b1;
+      init_count <= '0;
+    end else if (init) begin
+      init_count <= init_count + 1'b1;
+      if (init_count == EXP_W'(EXP_DEPTH - 1)) init <= 1'b0;
+    end
+  end
+
+  // expected J1 traces, two banks, the shadow is the host side
+  logic              bank;
+  logic              commit_pending;
+  logic              copying;
+  logic  [  EXP_W:0] copy_addr;
+  logic              copy_rd;
+  logic              copy_wr;
+  logic  [EXP_W-1:0] copy_waddr;
+  logic              copy_reads_done;
+  logic              busy;
+  logic              host_exp_en;
+  logic              host_exp_we;
+  logic  [EXP_W-1:0] host_exp_addr;
+  byte_t             host_exp_wdata;
+  logic              exp_en          [2];
+  logic              exp_we          [2];
+  logic  [EXP_W-1:0] exp_ram_addr    [2];
+  byte_t             exp_wdata       [2];
+  byte_t             exp_rdata       [2];
+
+  assign copy_reads_done = copy_addr == (EXP_W + 1)'(EXP_DEPTH);
+  assign copy_rd = copying & ~exp_re & ~copy_reads_done;
+  assign exp_byte = exp_rdata[bank];
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      if (init) begin
+        exp_en[b]       = 1'b1;
+        exp_we[b]       = 1'b1;
+        exp_ram_addr[b] = init_count;
+        exp_wdata[b]    = '0;
+      end else if (b == int'(bank)) begin
+        exp_en[b]       = exp_re | copy_rd;
+        exp_we[b]       = 1'b0;
+        exp_ram_addr[b] = exp_re ? exp_addr : copy_addr[EXP_W-1:0];
+        exp_wdata[b]    = '0;
+      end else begin
+        exp_en[b]       = host_exp_en | copy_wr;
+        exp_we[b]       = copy_wr | host_exp_we;
+        exp_ram_addr[b] = copy_wr ? copy_waddr : host_exp_addr;
+        exp_wdata[b]    = copy_wr ? exp_rdata[bank] : host_exp_wdata;
+      end
+    end
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_exp
+    cpd_ram_1rw #(
+        .WIDTH(8),
+        .DEPTH(EXP_DEPTH)
+    ) u_exp_ram (
+        .clk    (clk),
+        .en_i   (exp_en[b]),
+        .we_i   (exp_we[b]),
+        .addr_i (exp_ram_addr[b]),
+        .wdata_i(exp_wdata[b]),
+        .rdata_o(exp_rdata[b])
+    );
+  end
+
+  // bank flip at the lane's own frame start, then copy back
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank           <= 1'b0;
+      commit_pending <= 1'b0;
+      copying        <= 1'b0;
+      copy_addr      <= '0;
+      copy_wr        <= 1'b0;
+      copy_waddr     <= '0;
+    end else begin
+      copy_wr    <= copy_rd;
+      copy_waddr <= copy_addr[EXP_W-1:0];
+      if (commit_i) commit_pending <= 1'b1;
+      if (commit_pending && beat_q.pos.fs && !copying && !init) begin
+        bank           <= ~bank;
+        commit_pending <= commit_i;
+        copying        <= 1'b1;
+        copy_addr      <= '0;
+      end else if (copying) begin
+        if (copy_rd) copy_addr <= copy_addr + 1'b1;
+        if (copy_reads_done && !copy_wr) copying <= 1'b0;
+      end
+    end
+  end
+
+  assign busy = init | commit_i | commit_pending | copying;
+  assign commit_busy_o = busy;
+
+  // host tables
+  typedef enum logic [2:0] {
+    HOST_IDLE = 3'd0,
+    HOST_WAIT = 3'd1,
+    HOST_READ = 3'd2,
+    HOST_FIX  = 3'd3,
+    HOST_DONE = 3'd4
+  } host_state_e;
+
+  typedef enum logic [1:0] {
+    SRC_STS   = 2'd0,
+    SRC_EXP   = 2'd1,
+    SRC_TRACE = 2'd2,
+    SRC_FIXED = 2'd3
+  } host_src_e;
+
+  host_state_e                        host_state;
+  host_src_e                          host_src;
+  cpd_reg_rsp_t                       rsp;
+  logic                               req_sts;
+  logic                               req_exp;
+  logic                               req_rx;
+  logic         [        INDEX_W-1:0] req_index;
+  logic         [INDEX_W-TRACE_W-1:0] req_tug3_wide;
+  logic         [        INDEX_W-2:0] req_sts_tug3;
+  logic                               req_ok;
+  tug3_t                              host_tug3;
+  logic                               host_word;
+  logic         [        TRACE_W-1:0] host_byte;
+  logic                               host_live;
+  tug3_t                              fixed_tug3;
+  logic                               fixed_set;
+  logic                               fixed_valid;
+  logic                               fixed_long;
+  byte_t        [      TRACE_LEN-1:0] fixed;
+  logic         [          TRACE_W:0] fix_count;
+  logic                               fix_read;
+  logic                               fix_start;
+  logic         [        TRACE_W-1:0] fix_read_idx;
+
+  assign req_sts = reg_req_i.tbl == TBL_VC3_STS;
+  assign req_exp = reg_req_i.tbl == TBL_VC3_J1_EXP;
+  assign req_rx = reg_req_i.tbl == TBL_VC3_J1_RX;
+  assign req_index = reg_req_i.index[INDEX_W-1:0];
+  assign req_tug3_wide = req_index[INDEX_W-1:TRACE_W];
+  assign req_sts_tug3 = req_index[INDEX_W-1:1];
+  assign req_ok        = req_sts ? (int'(req_sts_tug3) < int'(TUG3S)) : (int'(req_tug3_wide) < int'(TUG3S));
+
+  always_comb begin
+    host_exp_en    = 1'b0;
+    host_exp_we    = 1'b0;
+    host_exp_addr  = EXP_W'(req_index);
+    host_exp_wdata = reg_req_i.wdata[7:0];
+    if (host_state == HOST_IDLE && reg_req_i.valid && !init && req_exp && req_ok && !busy) begin
+      host_exp_en = 1'b1;
+      host_exp_we = reg_req_i.write;
+    end
+  end
+
+  // the copy of a fixed trace reads one byte a cycle and starts again if a new trace is accepted meanwhile
+  assign c2_addr   = host_tug3;
+  assign fix_read  = (host_state == HOST_FIX) && !fix_start && !fix_count[TRACE_W];
+  assign trace_idx = fix_read ? fix_count[TRACE_W-1:0] : host_byte;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_state   <= HOST_IDLE;
+      host_src     <= SRC_STS;
+      rsp          <= '0;
+      host_tug3    <= '0;
+      host_word    <= 1'b0;
+      host_byte    <= '0;
+      host_live    <= 1'b0;
+      trace_sel    <= '0;
+      fixed_tug3   <= '0;
+      fixed_set    <= 1'b0;
+      fixed_valid  <= 1'b0;
+      fixed_long   <= 1'b0;
+      fixed        <= '0;
+      fix_count    <= '0;
+      fix_start    <= 1'b0;
+      fix_read_idx <= '0;
+    end else begin
+      fix_read_idx <= fix_count[TRACE_W-1:0];
+      unique case (host_state)
+        HOST_IDLE: begin
+          rsp <= '0;
+          if (reg_req_i.valid && !init && (req_sts || req_exp || req_rx)) begin
+            host_tug3 <= req_sts ? tug3_t'(req_sts_tug3) : tug3_t'(req_tug3_wide);
+            host_word <= req_index[0];
+            host_byte <= req_index[TRACE_W-1:0];
+            if (!req_ok || (reg_req_i.write && !req_exp)) begin
+              rsp.err    <= 1'b1;
+              host_state <= HOST_DONE;
+            end else if (req_sts) begin
+              host_src   <= SRC_STS;
+              host_state <= HOST_WAIT;
+            end else if (req_exp) begin
+              if (!busy) begin
+                host_src   <= SRC_EXP;
+                host_state <= reg_req_i.write ? HOST_DONE : HOST_READ;
+              end
+            end else if (req_index[TRACE_W-1:0] == '0) begin
+              trace_sel  <= tug3_t'(req_tug3_wide);
+              fixed_set  <= 1'b0;
+              fix_count  <= '0;
+              fix_start  <= 1'b1;
+              host_state <= HOST_FIX;
+            end else begin
+              host_live <= trace_sel == tug3_t'(req_tug3_wide);
+              host_src   <= (fixed_set && (fixed_tug3 == tug3_t'(req_tug3_wide))) ? SRC_FIXED : SRC_TRACE;
+              host_state <= HOST_WAIT;
+            end
+          end
+        end
+
+        HOST_WAIT: host_state <= HOST_READ;
+
+        HOST_FIX: begin
+          fix_start <= 1'b0;
+          if (trace_change) begin
+            fix_count <= '0;
+          end else if (fix_read) begin
+            fix_count <= fix_count + 1'b1;
+          end
+          if (fix_count != '0 && !trace_change) fixed[fix_read_idx] <= trace_byte;
+          if (fix_count[TRACE_W] && !trace_change) begin
+            fixed_tug3  <= host_tug3;
+            fixed_set   <= 1'b1;
+            fixed_valid <= trace_valid;
+            fixed_long  <= trace_long;
+            host_src    <= SRC_FIXED;
+            host_state  <= HOST_READ;
+          end
+        end
+
+        HOST_READ: begin
+          unique case (host_src)
+            SRC_STS: begin
+              rsp.rdata <= host_word ? {rei_total[host_tug3], b3_total[host_tug3]} :
+                  sts_word(host_tug3);
+            end
+            SRC_EXP: rsp.rdata <= REG_DATA_W'(exp_rdata[~bank]);
+            SRC_TRACE: begin
+              if (host_live) rsp.rdata <= REG_DATA_W'({trace_long, trace_valid, trace_byte});
+            end
+            default: rsp.rdata <= REG_DATA_W'({fixed_long, fixed_valid, fixed[host_byte]});
+          endcase
+          host_state <= HOST_DONE;
+        end
+
+        default: begin
+          rsp        <= '0;
+          host_state <= HOST_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // status word 0 of one TUG-3, C2 from the monitor's read port
+  function automatic logic [REG_DATA_W-1:0] sts_word(tug3_t t);
+    logic [REG_DATA_W-1:0] word;
+    logic [1:0] state;
+    word = '0;
+    if (tu3_out[t]) begin
+      state = tu3_host[t].ais ? 2'd1 : (tu3_host[t].lop ? 2'd2 : 2'd0);
+      word[HOST_BITS-1:0] = host_bits[t];
+      word[15:8] = c2_valid ? c2_byte : 8'h00;
+      word[16] = hit_tug3[t];
+      word[19:18] = state;
+      word[29:20] = act_ptr[t];
+    end
+    return word;
+  endfunction
+
+  always_comb begin
+    reg_rsp_o       = rsp;
+    reg_rsp_o.ready = (host_state == HOST_DONE);
+    if (host_state != HOST_DONE) begin
+      reg_rsp_o.err   = 1'b0;
+      reg_rsp_o.rdata = '0;
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_rsp_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) reg_rsp_o.ready |=> !reg_rsp_o.ready);
+  a_err_with_ready :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) reg_rsp_o.err |-> reg_rsp_o.ready);
+  a_no_write_busy :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) host_exp_we |-> !busy);
+  a_active_bank_read_only :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) !init |-> !exp_we[bank]);
+  a_shadow_one_user :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) !(copy_wr && host_exp_en));
+  a_beat_of_tu3 :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) mon_in.valid |-> tu3_out[mon_in.tug3]);
+  a_cnt_tug3_range :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) cnt_valid |-> int'(cnt_tug3) < int'(TUG3S));
+  a_one_adjustment :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+    !(adj_row && beat_q.hptr && beat_q.pl && (beat_q.pos.col == adj_after)));
+  a_fix_after_select :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) fix_read |-> trace_sel == host_tug3);
+`endif
+
+endmodule

@@ -27,28 +27,39 @@ module cpd_lo_rx_tb
   localparam int unsigned BEAT_W = $bits(cpd_tx_beat_t);
   localparam int unsigned LEAD = 8;
 
-  logic           [BEAT_W-1:0] stream    [DEPTH];
-  logic           [BEAT_W-1:0] stream_b  [DEPTH];
-  int unsigned                 length;
-  int unsigned                 length_b;
-  int unsigned                 switch_at;
-  int unsigned                 watch_from;
-  logic                        two_lines;
-  int                          capture;
-  cpd_tx_beat_t                beat;
-  cpd_xc_from_t                from;
-  cpd_tx_beat_t                west;
-  cpd_tx_beat_t                east;
-  cpd_vc12_beat_t              vc12;
-  logic                        init_last;
-  tpos_t                       sweep_pos;
-  tpos_t                       sweep_pos_q;
-  tpos_t                       sts_pos;
-  tpos_t                       pub_pos;
+  logic           [BEAT_W-1:0]               stream        [DEPTH];
+  logic           [BEAT_W-1:0]               stream_b      [DEPTH];
+  int unsigned                               length;
+  int unsigned                               length_b;
+  int unsigned                               switch_at;
+  int unsigned                               watch_from;
+  logic                                      two_lines;
+  int                                        capture;
+  cpd_tx_beat_t                              beat;
+  cpd_xc_from_t                              from;
+  cpd_tx_beat_t                              west;
+  cpd_tx_beat_t                              east;
+  cpd_vc12_beat_t                            vc12;
+  logic                                      init_last;
+  tpos_t                                     sweep_pos;
+  tpos_t                                     sweep_pos_q;
+  tpos_t                                     sts_pos;
+  tpos_t                                     pub_pos;
+  logic           [ TUG3S-1:0]               tu3_mask;
+  logic                                      len64;
+  cpd_grp_tbl_t                              grp;
+  cpd_ho_sts_t    [     N-1:0]               ho_sts        [    2];
+  cpd_vc3_beat_t                             vc3;
+  cpd_vc3_def_t   [ TUG3S-1:0]               vc3_def;
+  logic                                      vc3_cnt_valid;
+  cpd_vc3_cnt_t   [ TUG3S-1:0]               vc3_cnt;
+  logic           [     N-1:0][C3_ADJ_W-1:0] au_adj;
+  logic           [     N-1:0][C3_ADJ_W-1:0] au_adj_last;
+  logic                                      vc3_change;
 
   // reset held from time zero, since input ports start with random values
-  logic                        hold = 1'b1;
-  logic                        rst_n;
+  logic                                      hold = 1'b1;
+  logic                                      rst_n;
 
   assign rst_n = rst_in_n && !hold;
 
@@ -88,6 +99,18 @@ module cpd_lo_rx_tb
     if (!$value$plusargs("watch=%d", watch_from)) watch_from = DEPTH;
     capture = 0;
     if ($value$plusargs("capture=%s", path)) capture = $fopen(path, "w");
+    if (!$value$plusargs("tu3=%h", tu3_mask)) tu3_mask = '0;
+    len64 = $test$plusargs("len64");
+  end
+
+  // copy A structure from the plusarg, every TUG-3 of copy B and the add side left as TUG-2s
+  always_comb begin
+    grp = '0;
+    for (int t = 0; t < int'(TUG3S); t++) begin
+      grp.tug3[t].a = tu3_mask[t] ? TUG3_TU3 : TUG3_TUG2;
+    end
+    ho_sts[0] = '0;
+    ho_sts[1] = '0;
   end
 
   // upstream keeps playing through a lane reset
@@ -129,24 +152,33 @@ module cpd_lo_rx_tb
   cpd_lo_rx #(
       .LANE(0)
   ) u_dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .cfg_i        (cfg),
-      .beat_i       (beat),
-      .from_i       (from),
-      .west_i       (west),
-      .east_i       (east),
-      .vc12_o       (vc12),
-      .sts_addr_i   (sts_pos),
-      .sts_o        (sts),
-      .pub_addr_i   (pub_pos),
-      .pub_o        (pub),
-      .commit_i     (commit),
-      .commit_busy_o(busy),
-      .reg_req_i    (reg_req),
-      .reg_rsp_o    (reg_rsp),
-      .j2_o         (j2),
-      .change_o     (change)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_i          (cfg),
+      .beat_i         (beat),
+      .from_i         (from),
+      .west_i         (west),
+      .east_i         (east),
+      .vc12_o         (vc12),
+      .sts_addr_i     (sts_pos),
+      .sts_o          (sts),
+      .pub_addr_i     (pub_pos),
+      .pub_o          (pub),
+      .commit_i       (commit),
+      .commit_busy_o  (busy),
+      .reg_req_i      (reg_req),
+      .reg_rsp_o      (reg_rsp),
+      .j2_o           (j2),
+      .change_o       (change),
+      .ho_sts_i       (ho_sts),
+      .grp_i          (grp),
+      .j1_len64_i     (len64),
+      .vc3_o          (vc3),
+      .vc3_def_o      (vc3_def),
+      .vc3_cnt_valid_o(vc3_cnt_valid),
+      .vc3_cnt_o      (vc3_cnt),
+      .au_adj_o       (au_adj),
+      .vc3_change_o   (vc3_change)
   );
 
   // beat index of every VC-12 byte, and markers for reset and the end of the sweep
@@ -158,6 +190,21 @@ module cpd_lo_rx_tb
                 vc12.inc, vc12.dec, vc12.ndf, vc12.ptr, played);
       end
       if (play && init_last && !u_dut.init) $fwrite(capture, "I %0d\n", played);
+      // VC-3 beats, per-frame counts, AU-4 adjustment counts and VC-3 change pulses
+      if (play && tu3_mask != 0 && vc3.valid) begin
+        $fwrite(capture, "V %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", vc3.tug3, vc3.row, vc3.col,
+                vc3.data, vc3.inc, vc3.dec, vc3.ndf, vc3.ptr, played);
+      end
+      if (play && tu3_mask != 0 && vc3_cnt_valid) begin
+        for (int t = 0; t < int'(TUG3S); t++) begin
+          $fwrite(capture, "K %0d %0d %0d %0d %0d %0d %0d\n", t, vc3_cnt[t].b3_err, vc3_cnt[t].rei,
+                  vc3_cnt[t].inc, vc3_cnt[t].dec, vc3_cnt[t].ndf, played);
+        end
+      end
+      if (play && tu3_mask != 0 && au_adj != au_adj_last) begin
+        for (int s = 0; s < int'(N); s++) $fwrite(capture, "A %0d %0d %0d\n", s, au_adj[s], played);
+      end
+      if (play && tu3_mask != 0 && vc3_change) $fwrite(capture, "E %0d\n", played);
       // selector AIS, published RDI and change pulses, from the watch point on
       if (play && sweep && played >= watch_from) begin
         if (sts.ais) $fwrite(capture, "S %0d %0d\n", sweep_pos_q, played);
@@ -165,7 +212,8 @@ module cpd_lo_rx_tb
         if (change) $fwrite(capture, "C %0d\n", played);
       end
     end
-    init_last <= u_dut.init;
+    init_last   <= u_dut.init;
+    au_adj_last <= au_adj;
     if (u_dut.host_re) read_played <= played;
     if (!play) changes <= 0;
     else if (change) changes <= changes + 1;

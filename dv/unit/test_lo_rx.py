@@ -7,6 +7,7 @@ import sys
 from pathlib import Path
 
 import cocotb
+import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
 
@@ -15,6 +16,10 @@ sys.path.insert(0, str(HERE.parent))
 sys.path.insert(0, str(HERE))
 
 from model import tu12 as lv  # noqa: E402
+from model import sdh as msdh  # noqa: E402
+from model import stm as mstm  # noqa: E402
+from model import vc3 as m3  # noqa: E402
+from model import vc12 as mvc12  # noqa: E402
 
 N = int(os.environ.get("CPD_N", "1"))
 PTR_BITS = 8
@@ -42,7 +47,7 @@ def scenario(n):
 
 
 def pack_req(valid=1, write=0, tbl=0, index=0, wdata=0):
-    return (valid << 53) | (write << 52) | (tbl << 48) | (index << 32) | wdata
+    return (valid << 54) | (write << 53) | (tbl << 48) | (index << 32) | wdata
 
 
 J2_SEL_W = 12
@@ -835,3 +840,313 @@ def test_lo_rx_persist():
                 plusargs=[f"+beats={beats}"], test_dir=HERE, extra_env={"LO_RX_LOG": str(log_path)},
                 public=["cpd_lo_rx.init"])
     persist_checks(line, json.loads(log_path.read_text()))
+
+
+# a VC-4 with a TU-3 in TUG-3 1 and TU-12s in TUG-3s 0 and 2, behind an AU-4 that moves once each way
+TBL_VC3_STS = 15
+TBL_VC3_J1_EXP = 17
+TBL_VC3_J1_RX = 18
+VC3_K = 1
+VC3_FRAMES = 72
+VC3_AU_INC = 14
+VC3_AU_DEC = 24
+VC3_AU_PTR = 522
+# VC-3 number: bytes hit after its B3 was taken, so the next VC-3's B3 shows them
+VC3_ERRORS = {10: [(300, 0x01)], 11: [(500, 0x81)], 25: [(400, 0xFF)], 26: [(100, 0x01), (200, 0x10)]}
+VC3_REI = {12: 3, 13: 8, 30: 5, 31: 12}
+VC3_TRACE_SELECT = 2
+VC3_TRACE_FIX = 68
+VC3_STS_READ = 40
+
+
+class RandomC3:
+    def __init__(self, rng):
+        self.rng = rng
+
+    def next(self):
+        return self.rng.integers(0, 256, m3.C3_BYTES, dtype=np.uint8)
+
+
+class NominalE1:
+    def __init__(self, rng):
+        self.rng = rng
+
+    def bits_for_multiframe(self, number):
+        return mvc12.NOMINAL_BITS
+
+    def take(self, count):
+        return self.rng.integers(0, 2, count, dtype=np.uint8)
+
+
+class ScriptedVc3(m3.Vc3Source):
+    def __init__(self, c3s, rei):
+        super().__init__(c3s)
+        self.rei_script = rei
+
+    def next(self):
+        self.rei = self.rei_script.get(self.number, 0)
+        return super().next()
+
+
+class Vc3Line:
+    """Lane input at N = 1: model VC-4 containers behind a labelled AU-4, with the model's TU-3 receiver fed."""
+
+    SPLIT = 6 * msdh.VC4_COLS
+
+    def __init__(self, seed):
+        rng = np.random.default_rng(seed)
+        tu12s = [None] * 63
+        for p in range(63):
+            if p // 21 != VC3_K:
+                source = mvc12.Vc12Source(NominalE1(rng), j2_text=f"CPD VC12 {p}")
+                tu12s[p] = mstm.Tu12Placer(source, pointer=(p * 29) % 140)
+        self.vc3 = ScriptedVc3(RandomC3(rng), VC3_REI)
+        self.vc3.errors = {m: list(e) for m, e in VC3_ERRORS.items()}
+        self.vc4 = m3.MixedVc4Source(tu12s, {VC3_K: m3.Tu3Placer(self.vc3, ndf=True)}, npi=True, phase=0)
+        self.receiver = m3.Tu3Receiver()
+        # the lane arms its interpreter when the TUG-3 becomes TU-3-structured, at the first frame start
+        self.receiver.interp.arm()
+        self.received = []
+        record = self.receiver.monitor.vc3
+
+        def keep(vc3):
+            self.received.append(np.asarray(vc3, np.uint8).reshape(-1).copy())
+            record(vc3)
+        self.receiver.monitor.vc3 = keep
+        self.layout = lv.BeatLayout(1)
+        self.beats = []
+        self.containers = 0
+        self.index = (self.SPLIT - 3 * VC3_AU_PTR) % msdh.VC4_BYTES
+        self.current = self._next_container()
+        self.row_frames = {1: {}, 3: {}}
+
+    def _next_container(self):
+        vc4 = self.vc4.next()
+        self.receiver.frame(vc4[m3.TUG3_VC4_INDEX[VC3_K]])
+        self.containers += 1
+        return vc4
+
+    def _take(self):
+        number, index = self.containers - 1, self.index
+        data = int(self.current[index])
+        self.index += 1
+        if self.index == msdh.VC4_BYTES:
+            self.current = self._next_container()
+            self.index = 0
+        return data, number, index
+
+    def frame(self, f):
+        event = "inc" if f == VC3_AU_INC else "dec" if f == VC3_AU_DEC else None
+        lay = self.layout
+        for row in range(9):
+            for col in range(270):
+                fs = int(row == 0 and col == 0)
+                if col < 9 and row != 3:
+                    self.beats.append(lay.pack(fs=fs, row=row, col=col, soh=1))
+                    continue
+                if (col < 9 and not (col >= 6 and event == "dec")) or (event == "inc" and 9 <= col < 12 and row == 3):
+                    self.beats.append(lay.pack(row=row, col=col, hptr=int(col < 9)))
+                    continue
+                data, number, index = self._take()
+                vrow, vcol = divmod(index, msdh.VC4_COLS)
+                if vrow in self.row_frames and vcol >= 3 and (vcol - 3) % 3 == VC3_K:
+                    self.row_frames[vrow].setdefault(number, set()).add(f)
+                self.beats.append(lay.pack(row=row, col=col, hptr=int(col < 9), pl=1, j1=int(index == 0), data=data,
+                                           mf_valid=1, mf=self.vc4.phase_of(number), vc4_col=vcol, vc4_row=vrow))
+
+    def write(self, path):
+        digits = (self.layout.width + 3) // 4
+        with open(path, "w") as fh:
+            for b in self.beats:
+                fh.write(f"{b:0{digits}x}\n")
+
+
+@cocotb.test(timeout_time=50, timeout_unit="ms")
+async def lo_rx_vc3_run(dut):
+    log = {"checks": [], "sts": [], "lo_sts": [], "trace": []}
+    t = VC3_K
+    dut.play.value = 0
+    dut.sweep.value = 0
+    dut.cfg.value = pack_cfg()
+    dut.commit.value = 0
+    dut.reg_req.value = 0
+    dut.sts_addr.value = 0
+    dut.pub_addr.value = 0
+    dut.hold_off.value = 0
+    dut.rst_in_n.value = 0
+    await Timer(1, unit="ns")
+    dut.hold_off.value = 1
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    await ClockCycles(dut.clk, 5)
+    dut.rst_in_n.value = 1
+
+    # expected trace, committed, and the refused accesses
+    trace = m3.trace_frame("CPD VC3")
+    for i, byte in enumerate(trace):
+        err, _, _, _ = await host_access(dut, TBL_VC3_J1_EXP, t * 64 + i, 1, byte)
+        log["checks"].append([f"J1 expected write {i}", err == 0, err])
+    err, value, _, _ = await host_access(dut, TBL_VC3_J1_EXP, t * 64 + 5)
+    log["checks"].append(["J1 expected readback", err == 0 and value == trace[5], value])
+    for name, tbl, index, write in (("status write", TBL_VC3_STS, 2 * t, 1), ("status range", TBL_VC3_STS, 2 * 3, 0),
+                                    ("expected range", TBL_VC3_J1_EXP, 3 * 64, 0), ("trace write", TBL_VC3_J1_RX, 64 * t, 1),
+                                    ("trace range", TBL_VC3_J1_RX, 3 * 64 + 1, 0)):
+        err, _, _, _ = await host_access(dut, tbl, index, write, 0)
+        log["checks"].append([f"{name} refused", err == 1, err])
+    dut.commit.value = 1
+    await RisingEdge(dut.clk)
+    dut.commit.value = 0
+    dut.play.value = 1
+
+    await wait_played(dut, VC3_TRACE_SELECT * FRAME)
+    _, value, _, _ = await host_access(dut, TBL_VC3_J1_RX, t * 64)
+    log["checks"].append(["no trace before acceptance", value == 0, value])
+
+    await wait_played(dut, VC3_STS_READ * FRAME + FRAME // 2)
+    for tug3 in range(3):
+        for word in (0, 1):
+            _, value, _, played = await host_access(dut, TBL_VC3_STS, 2 * tug3 + word)
+            log["sts"].append([tug3, word, value, played])
+    for p in range(21 * t, 21 * t + 21):
+        for word in (0, 1):
+            _, value, _, _ = await host_access(dut, TBL_LO_STS_A, 2 * p + word)
+            log["lo_sts"].append([p, word, value])
+    _, value, _, _ = await host_access(dut, TBL_LO_STS_A, 2 * 3)
+    log["checks"].append(["TU-12 of a TUG-2 TUG-3 in NORM", value != 0 and (value >> 16) & 3 == 0, value])
+
+    await wait_played(dut, VC3_TRACE_FIX * FRAME)
+    for i in range(16):
+        _, value, _, _ = await host_access(dut, TBL_VC3_J1_RX, t * 64 + i)
+        log["trace"].append(value)
+
+    await wait_played(dut, VC3_FRAMES * FRAME - 1)
+    await ClockCycles(dut.clk, 40)
+    _, value, _, _ = await host_access(dut, TBL_VC3_STS, 2 * t + 1)
+    log["final"] = value
+    Path(os.environ["LO_RX_LOG"]).write_text(json.dumps(log))
+
+
+def vc3_checks(line, capture, log):
+    for name, ok, value in log["checks"]:
+        assert ok, f"{name}: {value}"
+    t = VC3_K
+    beats, counts, adj, changes, vc12 = [], {}, [], [], set()
+    with open(capture) as fh:
+        for text in fh:
+            part = text.split()
+            if part[0] == "V":
+                beats.append(tuple(map(int, part[1:])))
+            elif part[0] == "K":
+                tug3, b3, rei, inc, dec, ndf, played = map(int, part[1:])
+                counts.setdefault(tug3, []).append((b3, rei, inc, dec, ndf, played))
+            elif part[0] == "A":
+                adj.append((int(part[2]), int(part[3])))
+            elif part[0] == "E":
+                changes.append(int(part[1]))
+            elif part[0] == "B":
+                vc12.add(int(part[1]))
+
+    # VC-3 bytes: whole VC-3s in order, each equal to the next one the model's receiver assembled
+    assert beats and all(b[0] == t for b in beats), "VC-3 beats from a TUG-3 that carries TU-12s"
+    got = []
+    current = None
+    for tug3, row, col, data, inc, dec, ndf, ptr, played in beats:
+        index = row * m3.VC3_COLS + col
+        if index == 0:
+            current = [data]
+        elif current is not None and len(current) == index:
+            current.append(data)
+        else:
+            current = None
+        if current is not None and len(current) == m3.VC3_BYTES:
+            got.append(np.array(current, np.uint8))
+            current = None
+    first = next(i for i, vc3 in enumerate(line.received) if np.array_equal(vc3, got[0]))
+    assert first <= 1, f"first whole VC-3 out is the model's number {first}"
+    for i, vc3 in enumerate(got):
+        assert np.array_equal(vc3, line.received[first + i]), f"VC-3 {i} differs from the model's {first + i}"
+    assert len(got) >= VC3_FRAMES - 4, f"only {len(got)} VC-3s out"
+
+    # B3 and REI per frame of the drop stream, from the model's monitor and the frame of each B3 and G1 byte
+    expect_b3, expect_rei = {}, {}
+    monitor = line.receiver.monitor
+    for i, number in enumerate(line.receiver.arrivals):
+        for table, row, value in ((expect_b3, 1, monitor.b3_errors[i] or 0), (expect_rei, 3, monitor.rei[i])):
+            frames = line.row_frames[row].get(number)
+            if frames is None:
+                continue
+            assert len(frames) == 1, f"row {row} of VC-4 {number} spans frames {frames}"
+            f = min(frames)
+            table[f] = table.get(f, 0) + value
+    lane = counts[t]
+    assert len(lane) >= VC3_FRAMES, f"{len(lane)} count pulses"
+    compared = 0
+    for b3, rei, inc, dec, ndf, played in lane:
+        f = played // FRAME - 1
+        if 3 <= f < VC3_FRAMES - 2:
+            assert b3 == expect_b3.get(f, 0), f"frame {f}: B3 errors {b3}, model {expect_b3.get(f, 0)}"
+            assert rei == expect_rei.get(f, 0), f"frame {f}: REI {rei}, model {expect_rei.get(f, 0)}"
+            assert inc == dec == 0, f"frame {f}: TU-3 justification counted"
+            compared += 1
+    assert compared >= VC3_FRAMES - 6
+    injected = sum(v for f, v in expect_b3.items() if 3 <= f < VC3_FRAMES - 2)
+    assert injected == 1 + 2 + 8 + 2, f"model B3 errors {injected}"
+    assert sum(c[0] for c in lane) == injected
+    for tug3 in (0, 2):
+        assert all(c[:5] == (0, 0, 0, 0, 0) for c in counts[tug3]), f"counts on TUG-2 TUG-3 {tug3}"
+
+    # host status of the TU-3 and the zero words of everything TUG-2 related
+    defects = line.receiver.defects()
+    assert not any(defects.values()), defects
+    c2 = monitor.c2_filter.accepted
+    offset = line.receiver.interp.offset
+    want0 = (c2 << 8) | (offset << 20)
+    read_frame = VC3_STS_READ
+    b3_before = sum(v for f, v in expect_b3.items() if f <= read_frame)
+    rei_before = sum(v for f, v in expect_rei.items() if f <= read_frame)
+    for tug3, word, value, played in log["sts"]:
+        if tug3 != t:
+            assert value == 0, f"status of TUG-2 TUG-3 {tug3} word {word}: 0x{value:08x}"
+        elif word == 0:
+            assert value == want0, f"status word 0 0x{value:08x}, model 0x{want0:08x}"
+        else:
+            assert value == (rei_before << 16) | b3_before, f"status word 1 0x{value:08x}"
+    for p, word, value in log["lo_sts"]:
+        assert value == 0, f"TU-12 position {p} of the TU-3 TUG-3 reads 0x{value:08x}"
+    b3_total = sum(v for f, v in expect_b3.items())
+    rei_total = sum(v for f, v in expect_rei.items() if f < VC3_FRAMES)
+    assert log["final"] == (rei_total << 16) | b3_total, f"final word 1 0x{log['final']:08x}"
+
+    # accepted trace, fixed by the read of byte 0
+    accepted = monitor.trace.accepted
+    assert accepted is not None
+    assert [v & 0xFF for v in log["trace"]] == list(accepted), log["trace"]
+    assert all((v >> 8) == 1 for v in log["trace"]), "accepted flag"
+
+    # no VC-12 byte from the TU-3 TUG-3, and VC-12 bytes from the others
+    assert not [p for p in vc12 if p // 21 == t], "VC-12 bytes from the TU-3 TUG-3"
+    assert len(vc12) == 42, f"{len(vc12)} positions delivered VC-12 bytes"
+
+    # one AU-4 increment and one decrement, each counted in its own frame
+    assert [v for v, _ in adj] == [1, 0], adj
+    assert [p // FRAME for _, p in adj] == [VC3_AU_INC, VC3_AU_DEC], adj
+
+    # the host view changes only while the TU-3 is acquired
+    assert changes and max(changes) < 3 * FRAME, changes
+
+
+def test_lo_rx_vc3():
+    import cpd_sim
+    line = Vc3Line(23)
+    for f in range(VC3_FRAMES):
+        line.frame(f)
+    work = cpd_sim.BUILD / "lo_rx_vc3"
+    work.mkdir(parents=True, exist_ok=True)
+    beats = work / "beats.hex"
+    capture = work / "capture.txt"
+    log_path = work / "log.json"
+    line.write(beats)
+    sources = cpd_sim.rtl_files("lorx") + [HERE / "cpd_lo_rx_tb.sv"]
+    cpd_sim.run("cpd_lo_rx_tb", sources, "test_lo_rx", "lo_rx_vc3", n=1, seed=23, testcase="lo_rx_vc3_run",
+                plusargs=[f"+beats={beats}", f"+capture={capture}", f"+tu3={1 << VC3_K:x}"], test_dir=HERE,
+                extra_env={"LO_RX_LOG": str(log_path)}, public=["cpd_lo_rx.init"])
+    vc3_checks(line, capture, json.loads(log_path.read_text()))

@@ -615,8 +615,9 @@ module cpd_lo_vc3
         HOST_READ: begin
           unique case (host_src)
             SRC_STS: begin
-              rsp.rdata <= host_word ? {rei_total[host_tug3], b3_total[host_tug3]} :
-                  sts_word(host_tug3);
+              if (!tu3_out[host_tug3]) rsp.rdata <= '0;
+              else if (host_word) rsp.rdata <= {rei_total[host_tug3], b3_total[host_tug3]};
+              else rsp.rdata <= sts_word(host_tug3);
             end
             SRC_EXP: rsp.rdata <= REG_DATA_W'(exp_rdata[~bank]);
             SRC_TRACE: begin

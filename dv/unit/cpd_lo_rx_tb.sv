@@ -56,6 +56,7 @@ module cpd_lo_rx_tb
   logic           [     N-1:0][C3_ADJ_W-1:0] au_adj;
   logic           [     N-1:0][C3_ADJ_W-1:0] au_adj_last;
   logic                                      vc3_change;
+  cpd_vc3_def_t   [ TUG3S-1:0]               vc3_def_last;
 
   // reset held from time zero, since input ports start with random values
   logic                                      hold = 1'b1;
@@ -205,6 +206,11 @@ module cpd_lo_rx_tb
         for (int s = 0; s < int'(N); s++) $fwrite(capture, "A %0d %0d %0d\n", s, au_adj[s], played);
       end
       if (play && tu3_mask != 0 && vc3_change) $fwrite(capture, "E %0d\n", played);
+      for (int t = 0; t < int'(TUG3S); t++) begin
+        if (play && tu3_mask != 0 && vc3_def[t] != vc3_def_last[t]) begin
+          $fwrite(capture, "D %0d %0d %0d\n", t, vc3_def[t], played);
+        end
+      end
       // selector AIS, published RDI and change pulses, from the watch point on
       if (play && sweep && played >= watch_from) begin
         if (sts.ais) $fwrite(capture, "S %0d %0d\n", sweep_pos_q, played);
@@ -212,8 +218,9 @@ module cpd_lo_rx_tb
         if (change) $fwrite(capture, "C %0d\n", played);
       end
     end
-    init_last   <= u_dut.init;
+    init_last <= u_dut.init;
     au_adj_last <= au_adj;
+    vc3_def_last <= vc3_def;
     if (u_dut.host_re) read_played <= played;
     if (!play) changes <= 0;
     else if (change) changes <= changes + 1;

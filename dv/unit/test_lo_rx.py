@@ -851,12 +851,14 @@ VC3_FRAMES = 72
 VC3_AU_INC = 14
 VC3_AU_DEC = 24
 VC3_AU_PTR = 522
+# VC-4 container number: TU-3 pointer action
+VC3_TU_EVENTS = {35: "inc", 45: "dec", 50: "dec"}
 # VC-3 number: bytes hit after its B3 was taken, so the next VC-3's B3 shows them
 VC3_ERRORS = {10: [(300, 0x01)], 11: [(500, 0x81)], 25: [(400, 0xFF)], 26: [(100, 0x01), (200, 0x10)]}
 VC3_REI = {12: 3, 13: 8, 30: 5, 31: 12}
 VC3_TRACE_SELECT = 2
 VC3_TRACE_FIX = 68
-VC3_STS_READ = 40
+VC3_STS_READ = 60
 
 
 class RandomC3:
@@ -902,7 +904,8 @@ class Vc3Line:
                 tu12s[p] = mstm.Tu12Placer(source, pointer=(p * 29) % 140)
         self.vc3 = ScriptedVc3(RandomC3(rng), VC3_REI)
         self.vc3.errors = {m: list(e) for m, e in VC3_ERRORS.items()}
-        self.vc4 = m3.MixedVc4Source(tu12s, {VC3_K: m3.Tu3Placer(self.vc3, ndf=True)}, npi=True, phase=0)
+        self.tu3 = m3.Tu3Placer(self.vc3, ndf=True)
+        self.vc4 = m3.MixedVc4Source(tu12s, {VC3_K: self.tu3}, npi=True, phase=0)
         self.receiver = m3.Tu3Receiver()
         # the lane arms its interpreter when the TUG-3 becomes TU-3-structured, at the first frame start
         self.receiver.interp.arm()
@@ -921,6 +924,8 @@ class Vc3Line:
         self.row_frames = {1: {}, 3: {}}
 
     def _next_container(self):
+        if self.containers in VC3_TU_EVENTS:
+            self.tu3.script(VC3_TU_EVENTS[self.containers])
         vc4 = self.vc4.next()
         self.receiver.frame(vc4[m3.TUG3_VC4_INDEX[VC3_K]])
         self.containers += 1
@@ -1029,7 +1034,7 @@ def vc3_checks(line, capture, log):
     for name, ok, value in log["checks"]:
         assert ok, f"{name}: {value}"
     t = VC3_K
-    beats, counts, adj, changes, vc12 = [], {}, [], [], set()
+    beats, counts, adj, changes, vc12, defs = [], {}, [], [], set(), []
     with open(capture) as fh:
         for text in fh:
             part = text.split()
@@ -1042,6 +1047,8 @@ def vc3_checks(line, capture, log):
                 adj.append((int(part[2]), int(part[3])))
             elif part[0] == "E":
                 changes.append(int(part[1]))
+            elif part[0] == "D":
+                defs.append(tuple(map(int, part[1:])))
             elif part[0] == "B":
                 vc12.add(int(part[1]))
 
@@ -1067,8 +1074,12 @@ def vc3_checks(line, capture, log):
     assert len(got) >= VC3_FRAMES - 4, f"only {len(got)} VC-3s out"
 
     # B3 and REI per frame of the drop stream, from the model's monitor and the frame of each B3 and G1 byte
-    expect_b3, expect_rei = {}, {}
+    expect_b3, expect_rei, expect_adj = {}, {}, {}
     monitor = line.receiver.monitor
+    for number, event in enumerate(line.receiver.events):
+        if event in ("inc", "dec") and number in line.row_frames[1]:
+            expect_adj[min(line.row_frames[1][number])] = event
+    assert sorted(expect_adj.values()) == ["dec", "dec", "inc"], expect_adj
     for i, number in enumerate(line.receiver.arrivals):
         for table, row, value in ((expect_b3, 1, monitor.b3_errors[i] or 0), (expect_rei, 3, monitor.rei[i])):
             frames = line.row_frames[row].get(number)
@@ -1085,7 +1096,8 @@ def vc3_checks(line, capture, log):
         if 3 <= f < VC3_FRAMES - 2:
             assert b3 == expect_b3.get(f, 0), f"frame {f}: B3 errors {b3}, model {expect_b3.get(f, 0)}"
             assert rei == expect_rei.get(f, 0), f"frame {f}: REI {rei}, model {expect_rei.get(f, 0)}"
-            assert inc == dec == 0, f"frame {f}: TU-3 justification counted"
+            assert (inc, dec) == (expect_adj.get(f) == "inc", expect_adj.get(f) == "dec"), f"frame {f}: inc {inc} dec {dec}"
+            assert ndf == 0, f"frame {f}: NDF counted"
             compared += 1
     assert compared >= VC3_FRAMES - 6
     injected = sum(v for f, v in expect_b3.items() if 3 <= f < VC3_FRAMES - 2)
@@ -1129,6 +1141,10 @@ def vc3_checks(line, capture, log):
     # one AU-4 increment and one decrement, each counted in its own frame
     assert [v for v, _ in adj] == [1, 0], adj
     assert [p // FRAME for _, p in adj] == [VC3_AU_INC, VC3_AU_DEC], adj
+
+    # defect levels: the TU-3 is clear once acquired, and the TUG-2 TUG-3s never show any
+    assert all(tug3 == t for tug3, _, _ in defs), defs
+    assert defs and defs[-1][1] == 0 and defs[-1][2] < FRAME, defs
 
     # the host view changes only while the TU-3 is acquired
     assert changes and max(changes) < 3 * FRAME, changes

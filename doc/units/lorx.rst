@@ -5,7 +5,9 @@ The low-order receive lane (``cpd_lo_rx``) takes one dropped copy of the N VC-4s
 cross-connect and turns it into VC-12 bytes for the desynchronizer. Two instances run on ``tx_clk``:
 ``LANE = 0`` takes copy A (``xc_a_beat``) and ``LANE = 1`` takes copy B (``xc_b_beat``). Each lane runs
 63 x ``N`` TU-12 pointer interpreters and as many VC-12 path monitors, time-shared in RAM, and publishes
-per-position defects and counts to the SNCP selector, the mapper and the host.
+per-position defects and counts to the SNCP selector, the mapper and the host. Beside the TU-12 pipeline, the
+TU-3 path (``cpd_lo_vc3``) interprets the TU-3 of every TUG-3 that is TU-3-structured on the lane's copy and
+monitors its VC-3 (see TU-3 path of the lane).
 
 The lane is a short pipeline of two read-modify-write loops. The first (``cpd_lo_ptr``) holds the pointer
 interpreter state of every position and locates each VC-12 byte in its multiframe. The second
@@ -57,7 +59,7 @@ Ports
    * - ``commit_i``, ``commit_busy_o``
      - in, out
      - ``logic``
-     - Commit pulse and busy, for the expected J2 table
+     - Commit pulse and busy, for the expected J2 and J1 tables
    * - ``reg_req_i``, ``reg_rsp_o``
      - in, out
      - ``cpd_reg_req_t``, ``cpd_reg_rsp_t``
@@ -65,7 +67,40 @@ Ports
    * - ``change_o``
      - out
      - ``logic``
-     - One-cycle pulse when the host's defect set of any position or the AIS flag of any slot changes
+     - One-cycle pulse when the host's defect set of any position or the AIS flag of any slot with a
+       TUG-2-structured TUG-3 changes
+   * - ``ho_sts_i``
+     - in
+     - ``cpd_ho_sts_t [N] [2]``
+     - HO path status of both lines (``ho_sts`` of the top), used to tell LOM from the other squelch reasons
+   * - ``grp_i``
+     - in
+     - ``cpd_grp_tbl_t``
+     - Active group and TUG-3 tables of the drop side (``grp_drop_o``)
+   * - ``j1_len64_i``
+     - in
+     - ``logic``
+     - ``vc3.j1_len64``, 64-byte VC-3 traces
+   * - ``vc3_o``
+     - out
+     - ``cpd_vc3_beat_t``
+     - One beat per VC-3 byte after the path monitor, none under consequent TU-AIS
+   * - ``vc3_def_o``
+     - out
+     - ``cpd_vc3_def_t [3N]``
+     - VC-3 defect levels per TUG-3, for the group selectors and the add G1
+   * - ``vc3_cnt_valid_o``, ``vc3_cnt_o``
+     - out
+     - ``logic``, ``cpd_vc3_cnt_t [3N]``
+     - One pulse per frame of the drop copy stream with that frame's B3 errors, REI and pointer events
+   * - ``au_adj_o``
+     - out
+     - ``logic [N][8]``
+     - Per slot, AU-4 increments minus decrements seen in the lane's stream, modulo 256
+   * - ``vc3_change_o``
+     - out
+     - ``logic``
+     - One-cycle pulse when the host view of any TU-3 changes
 
 Locating a byte
 ---------------
@@ -386,7 +421,8 @@ until the copy is done, and every ``TBL_J2_EXP`` access waits (``ready`` low) du
 Bit 7 also shows slot AIS, and bit 15 shows the hit, each as it stands in the cycle in which the read is
 accepted. Word 1 holds the BIP-2 error count in bits 15:0 and the REI count in bits 31:16. Both wrap and are
 never cleared, so software takes differences. Any write, an index at or above 2 x 63 x ``N``, and any table
-other than ``TBL_J2_EXP`` and the lane's own status table are refused with ``err``.
+other than ``TBL_J2_EXP``, the lane's own status table and the three VC-3 tables are refused with ``err``.
+The TU-12 positions of a TUG-3 that is TU-3-structured on the lane's copy read as zero, both words.
 
 Reset
 -----
@@ -439,6 +475,14 @@ delivered exactly once and in order.
        the K4 code in runs of 4, 3, 5, 4, 2 and 6 multiframes. The host status word is read four times per
        frame and must show every accepted value from the fifth equal V5 (or K4) of a run on, and never
        from the fourth, with UNEQ and PLM following the label.
+   * - ``test_lo_rx_vc3``
+     - 72 frames at ``N = 1`` of a VC-4 whose TUG-3 1 carries a TU-3 and whose TUG-3s 0 and 2 carry TU-12s,
+       built by ``dv/model/vc3.py``. The AU-4 makes an increment in frame 14 and a decrement in frame 24, the
+       TU-3 an increment and two decrements. The VC-3s carry bit errors that give B3 counts of 1, 2, 8 and
+       2, and REI values 3, 8, 5 and 12 (counted as 0). The slot is squelched for LOM in frames 30 to 33,
+       with the LOM status on ``ho_sts_i`` starting and ending 20 cycles before the squelch, and squelched
+       for another reason in frames 64 and 65. The expected J1 trace is written and committed before the
+       stream starts, the accepted trace is selected in frame 2 and fixed in frame 68.
 
 The first two runs drive ``from_i`` with ``line`` at 0, so every source change takes the acquisition path. In
 ``test_lo_rx_hit`` the lane takes west and then east as line sources, and each tracker sees its line eight
@@ -451,7 +495,23 @@ change pulses come (one for each TU-AIS or TU-LOP that appears or ends), and tha
 the hit show bit 15 only during it and bit 7 only for declared TU-AIS. The hand-over of pointers into VC-12
 beats across a switch is checked by the top-level MSP cases, not by this bench.
 
-All four runs pass. The longest wait from a source change to the first VC-12 beat of a position was 1.70
+In ``test_lo_rx_vc3`` the bench sets copy A's structure from a plusarg, drives ``from_i`` as west line
+slot 0 and raises LOM of that slot on ``ho_sts_i`` at the given cycles. The model's TU-3 receiver, armed as
+the lane is at the first frame start, runs over the same VC-4s and is not told of either squelch. The test
+requires every whole VC-3 on ``vc3_o`` up to frame 64 to equal the next one that the receiver assembled,
+from its first or second on, so the LOM must not interrupt the TU-3. After the second squelch the VC-3s must
+resume before the end and still be the receiver's, in order. It requires the per-frame B3 errors, REI and justification marks of ``vc3_cnt_o`` to equal
+the model's in every frame but the first three and the last two, with the frame of each taken from where the
+builder placed the B3 and G1 bytes. Both ``TBL_VC3_STS`` words of all three TUG-3s are read in frame 60 and
+after the stream ends, the 21 positions of TUG-3 1 in ``TBL_LO_STS_A`` must read zero, the accepted trace
+must equal the model's, ``au_adj_o`` must step to 1 and back to 0 in the frames of the two AU-4 adjustments,
+no VC-12 beat may come from TUG-3 1 while all 42 other positions deliver some, and ``vc3_def_o`` and
+``vc3_change_o`` may change only while the TU-3 is acquired and from the second squelch on, where
+``vc3_def_o`` must show TU-3 AIS within a frame and be clear again at the end. Refused accesses to the VC-3
+tables are also checked. AU-AIS, the MSP hit, 64-byte traces, lane B, ``N = 16`` and a structure change in
+mid-stream are not covered by this bench.
+
+All five runs pass. The longest wait from a source change to the first VC-12 beat of a position was 1.70
 frames after AU-AIS at ``N = 1`` and 4.92 frames from NORM at ``N = 16``, against the limit of six frames that
 the test applies.
 
@@ -475,6 +535,82 @@ between registers and RAM ports, not a sign-off, and no layout has been run.
    * - ``cpd_lo_rx`` (whole lane, flattened)
      - 1170
 
+
+TU-3 path of the lane
+---------------------
+
+``cpd_lo_vc3`` holds the lane's ``cpd_lo_tu3`` and ``cpd_lo_vc3_mon`` with the logic that connects them to
+the lane's ports and tables. It takes ``beat_i`` and ``from_i`` in the same cycle as the TU-12 pipeline.
+
+The structure of every TUG-3 on the lane's copy (``grp_i.tug3[t].a`` for ``LANE = 0``, ``.b`` for
+``LANE = 1``) is taken at each ``beat_i.pos.fs`` and holds for the frame. The TU-12 pipeline takes no byte of
+a TU-3-structured TUG-3, so its 21 positions issue no VC-12 beat, read as zero in the lane's status table and
+raise no ``change_o``. A TUG-3 that becomes TU-3-structured arms fast acquisition of its interpreter, four
+cycles after the frame start so that the last bytes of the old frame cannot take the arm. A source change of
+the drop copy slot arms the interpreter through ``side.renew`` inside ``cpd_lo_tu3``, which also keeps the
+wait out of the host view after a change to a line source. The interpreters of TUG-2-structured TUG-3s run on
+whatever their columns carry, and their beats, defects, counts and status are masked to zero.
+
+``side.squelch`` also carries LOM, which must not reach a TU-3, so ``ho_squelch_i`` of ``cpd_lo_tu3`` is
+derived per slot from ``ho_sts_i`` of the source line and slot named by ``from_i``. A squelch is excused as
+LOM while the source is a line whose status shows LOM and none of TIM, UNEQ and PLM. The status runs a few
+cycles ahead of the beats, so the excuse is kept for as long as the slot's beats still carry the squelch,
+and it ends at the first beat without it. A VC-4 in LOM whose squelch also has another reason therefore puts
+its TU-3s into AIS. A TIM that is shown without ``ho.ais_on_tim`` (or UNEQ without ``ho.ais_on_uneq``)
+while LOM holds also does so, because the lane does not see those settings.
+
+The monitor's beats go to ``vc3_o``. Its frame count (``frame_i``) counts the frame starts of the lane's own
+stream from reset, which equals the transmit frame count because the lane leaves reset with the timing
+generator, so the B3 blocks begin at transmit frame counts that are multiples of 128.
+
+.. list-table:: ``vc3_def_o`` of a TU-3-structured TUG-3
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Field
+     - Source
+   * - ``ais``
+     - TU-3 AIS as the selector sees it (slot AIS, the arming wait and a wait after a break included), or the
+       MSP hit of the carrying slot
+   * - ``lop``
+     - TU-3 LOP as the selector sees it, cleared during the hit
+   * - ``uneq``, ``plm``, ``tim``
+     - The monitor's defects, hidden under TU-3 AIS and TU-3 LOP
+   * - ``exc``, ``deg``
+     - B3 excessive and degraded of the last block
+   * - ``rdi_tx``
+     - TU-3 AIS, TU-3 LOP, UNEQ or TIM in the host view, the hit excluded
+
+``vc3_cnt_valid_o`` pulses once per frame start of the lane's stream, three cycles after ``fs_o`` of the
+interpreter so that it lines up with the monitor's count beats. ``vc3_cnt_o`` then holds, per TUG-3, the
+B3 errors and the REI of the frame that just ended (each saturating at 15) and whether an increment,
+decrement or NDF was accepted in it. The first pulse after reset carries zeros.
+
+``au_adj_o`` of a slot is decremented on the first H3 byte of row 3 that has ``hptr`` and ``pl`` set and
+incremented on the first byte after H3 that has neither ``pl`` nor ``soh`` set, both outside AU-AIS. These
+are the bytes in which the transmit pointer generator makes a decrement or an increment visible.
+
+``TBL_VC3_STS``, ``TBL_VC3_J1_EXP`` and ``TBL_VC3_J1_RX`` are served on the lane's ``reg_req_i``, with index
+bits 14:0 as given in the interface specification. A TUG-2-structured TUG-3 reads as zero in
+``TBL_VC3_STS``. Word 0 takes the host view of the interpreter (state 1 for TU-3 AIS, 2 for TU-3 LOP), the
+monitor's defects, the accepted C2, the hit of the carrying slot and the pointer in force for the last VC-3
+byte issued. Word 1 holds two 16-bit counts per TUG-3 in flops, added to at every count beat.
+``TBL_VC3_J1_EXP`` holds 3 x ``N`` x 64 bytes in two banks, flipped and copied back exactly as
+``TBL_J2_EXP``, and feeds the monitor's expected-byte lookup from the active bank. Its accesses wait while
+a commit is busy.
+
+The monitor accepts the trace of one TUG-3 at a time. A read of byte 0 of ``TBL_VC3_J1_RX`` selects that
+TUG-3, which restarts its acceptance when the selection changes, and copies the accepted trace into a
+64-byte register in 64 cycles, starting over if a new trace is accepted meanwhile. The read then returns
+byte 0 of the copy, and reads of bytes 1 to 63 of that TUG-3 return the copy until byte 0 is read again. A
+read of any other byte returns the live accepted trace of the selected TUG-3 and zero for any other TUG-3.
+Software that polls several TU-3s must therefore read byte 0 of one of them, wait three trace periods (48 or
+192 frames) and read byte 0 again.
+
+``vc3_change_o`` pulses when bit 0 to 7 of word 0 of any TUG-3 changes. The hit is not among them.
+
+The TU-3 path has a reset sweep of its own over both ``TBL_VC3_J1_EXP`` banks (3 x ``N`` x 64 cycles),
+during which it answers no access and reports busy. All other state is reset with ``rst_n``.
 
 TU-3 interpreter and VC-3 monitor
 ---------------------------------
@@ -533,10 +669,9 @@ module has a reset sweep, and the first cycle after reset can carry traffic and 
      - ``logic [3N]``
      - One-cycle pulses for each accepted increment, decrement and NDF
 
-``side.squelch`` is not used, because the high-order POH monitor also raises it for LOM. The wiring must
-drive ``ho_squelch_i`` with the other squelch reasons of the monitor that feeds the slot (TIM with
-``ais_on_tim``, UNEQ with ``ais_on_uneq``, PLM and an input squelch), and ``line_source_i`` from the slot map
-of the copy. ``arm_i`` comes from the committed TUG-3 structure of the copy at the flip.
+``side.squelch`` is not used, because the high-order POH monitor also raises it for LOM. The lane drives
+``ho_squelch_i`` as described in TU-3 path of the lane, ``line_source_i`` from ``from_i.line`` and ``arm_i``
+from the TUG-3 structure it takes at its frame start.
 
 .. list-table:: ``cpd_lo_vc3_mon`` ports
    :header-rows: 1

@@ -47,6 +47,9 @@ module cpd_lo_rx_tb
   tpos_t                                     pub_pos;
   logic           [ TUG3S-1:0]               tu3_mask;
   logic                                      len64;
+  logic                                      line_source;
+  int unsigned                               lom_from;
+  int unsigned                               lom_to;
   cpd_grp_tbl_t                              grp;
   cpd_ho_sts_t    [     N-1:0]               ho_sts        [    2];
   cpd_vc3_beat_t                             vc3;
@@ -101,6 +104,9 @@ module cpd_lo_rx_tb
     capture = 0;
     if ($value$plusargs("capture=%s", path)) capture = $fopen(path, "w");
     if (!$value$plusargs("tu3=%h", tu3_mask)) tu3_mask = '0;
+    if (!$value$plusargs("lom_from=%d", lom_from)) lom_from = 0;
+    if (!$value$plusargs("lom_to=%d", lom_to)) lom_to = 0;
+    line_source = $test$plusargs("line_source");
     len64 = $test$plusargs("len64");
   end
 
@@ -110,8 +116,10 @@ module cpd_lo_rx_tb
     for (int t = 0; t < int'(TUG3S); t++) begin
       grp.tug3[t].a = tu3_mask[t] ? TUG3_TU3 : TUG3_TUG2;
     end
+    // LOM of west slot 0 in the status alone, the stream carries the matching squelch
     ho_sts[0] = '0;
     ho_sts[1] = '0;
+    ho_sts[0][0].lom = play && played >= lom_from && played < lom_to;
   end
 
   // upstream keeps playing through a lane reset
@@ -130,9 +138,9 @@ module cpd_lo_rx_tb
     if (play && played < length) begin
       beat = (two_lines && played >= switch_at) ? cpd_tx_beat_t'(stream_b[played]) :
           cpd_tx_beat_t'(stream[played]);
-      if (two_lines) begin
+      if (two_lines || line_source) begin
         from.line = 1'b1;
-        from.east = (played >= switch_at);
+        from.east = two_lines && (played >= switch_at);
         from.slot = beat.pos.slot;
       end
     end

@@ -859,6 +859,11 @@ VC3_REI = {12: 3, 13: 8, 30: 5, 31: 12}
 VC3_TRACE_SELECT = 2
 VC3_TRACE_FIX = 68
 VC3_STS_READ = 60
+# LOM of the carrying VC-4, whose status leads and trails the squelch on the stream by 20 cycles, then a squelch
+# for another reason
+VC3_LOM = (30, 34)
+VC3_LOM_LEAD = 20
+VC3_SQUELCH = (64, 66)
 
 
 class RandomC3:
@@ -942,6 +947,8 @@ class Vc3Line:
 
     def frame(self, f):
         event = "inc" if f == VC3_AU_INC else "dec" if f == VC3_AU_DEC else None
+        lom = VC3_LOM[0] <= f < VC3_LOM[1]
+        squelch = int(lom or VC3_SQUELCH[0] <= f < VC3_SQUELCH[1])
         lay = self.layout
         for row in range(9):
             for col in range(270):
@@ -950,14 +957,15 @@ class Vc3Line:
                     self.beats.append(lay.pack(fs=fs, row=row, col=col, soh=1))
                     continue
                 if (col < 9 and not (col >= 6 and event == "dec")) or (event == "inc" and 9 <= col < 12 and row == 3):
-                    self.beats.append(lay.pack(row=row, col=col, hptr=int(col < 9)))
+                    self.beats.append(lay.pack(row=row, col=col, hptr=int(col < 9), squelch=squelch * int(col < 9)))
                     continue
                 data, number, index = self._take()
                 vrow, vcol = divmod(index, msdh.VC4_COLS)
                 if vrow in self.row_frames and vcol >= 3 and (vcol - 3) % 3 == VC3_K:
                     self.row_frames[vrow].setdefault(number, set()).add(f)
                 self.beats.append(lay.pack(row=row, col=col, hptr=int(col < 9), pl=1, j1=int(index == 0), data=data,
-                                           mf_valid=1, mf=self.vc4.phase_of(number), vc4_col=vcol, vc4_row=vrow))
+                                           mf_valid=int(not lom), mf=self.vc4.phase_of(number), vc4_col=vcol,
+                                           vc4_row=vrow, squelch=squelch))
 
     def write(self, path):
         digits = (self.layout.width + 3) // 4
@@ -1054,7 +1062,7 @@ def vc3_checks(line, capture, log):
 
     # VC-3 bytes: whole VC-3s in order, each equal to the next one the model's receiver assembled
     assert beats and all(b[0] == t for b in beats), "VC-3 beats from a TUG-3 that carries TU-12s"
-    got = []
+    got, ends = [], []
     current = None
     for tug3, row, col, data, inc, dec, ndf, ptr, played in beats:
         index = row * m3.VC3_COLS + col
@@ -1066,12 +1074,21 @@ def vc3_checks(line, capture, log):
             current = None
         if current is not None and len(current) == m3.VC3_BYTES:
             got.append(np.array(current, np.uint8))
+            ends.append(played)
             current = None
     first = next(i for i, vc3 in enumerate(line.received) if np.array_equal(vc3, got[0]))
     assert first <= 1, f"first whole VC-3 out is the model's number {first}"
-    for i, vc3 in enumerate(got):
+    before = [vc3 for vc3, end in zip(got, ends) if end < VC3_SQUELCH[0] * FRAME]
+    for i, vc3 in enumerate(before):
         assert np.array_equal(vc3, line.received[first + i]), f"VC-3 {i} differs from the model's {first + i}"
-    assert len(got) >= VC3_FRAMES - 4, f"only {len(got)} VC-3s out"
+    assert len(before) >= VC3_SQUELCH[0] - 3, f"only {len(before)} VC-3s out before the squelch"
+    # after the squelch the TU-3 goes through AIS, and what it delivers again must still be the model's, in order
+    later = first + len(before)
+    for vc3 in got[len(before):]:
+        match = next((j for j in range(later, len(line.received)) if np.array_equal(vc3, line.received[j])), None)
+        assert match is not None, "VC-3 after the squelch out of order or unknown"
+        later = match + 1
+    assert max(ends) > VC3_SQUELCH[1] * FRAME, "no VC-3 after the squelch"
 
     # B3 and REI per frame of the drop stream, from the model's monitor and the frame of each B3 and G1 byte
     expect_b3, expect_rei, expect_adj = {}, {}, {}
@@ -1144,10 +1161,15 @@ def vc3_checks(line, capture, log):
 
     # defect levels: the TU-3 is clear once acquired, and the TUG-2 TUG-3s never show any
     assert all(tug3 == t for tug3, _, _ in defs), defs
-    assert defs and defs[-1][1] == 0 and defs[-1][2] < FRAME, defs
+    squelch_from, squelch_to = VC3_SQUELCH[0] * FRAME, VC3_FRAMES * FRAME
+    assert all(p < FRAME or squelch_from <= p < squelch_to for _, _, p in defs), defs
+    assert [v for _, v, p in defs if p < FRAME][-1] == 0, defs
+    assert any(v & 0x80 and p < squelch_from + FRAME for _, v, p in defs if p >= squelch_from), defs
+    assert defs[-1][1] == 0, defs
 
     # the host view changes only while the TU-3 is acquired
-    assert changes and max(changes) < 3 * FRAME, changes
+    assert all(p < 3 * FRAME or squelch_from <= p for p in changes), changes
+    assert any(squelch_from <= p < squelch_from + FRAME for p in changes), changes
 
 
 def test_lo_rx_vc3():
@@ -1163,6 +1185,8 @@ def test_lo_rx_vc3():
     line.write(beats)
     sources = cpd_sim.rtl_files("lorx") + [HERE / "cpd_lo_rx_tb.sv"]
     cpd_sim.run("cpd_lo_rx_tb", sources, "test_lo_rx", "lo_rx_vc3", n=1, seed=23, testcase="lo_rx_vc3_run",
-                plusargs=[f"+beats={beats}", f"+capture={capture}", f"+tu3={1 << VC3_K:x}"], test_dir=HERE,
+                plusargs=[f"+beats={beats}", f"+capture={capture}", f"+tu3={1 << VC3_K:x}", "+line_source",
+                          f"+lom_from={VC3_LOM[0] * FRAME - VC3_LOM_LEAD}",
+                          f"+lom_to={VC3_LOM[1] * FRAME - VC3_LOM_LEAD}"], test_dir=HERE,
                 extra_env={"LO_RX_LOG": str(log_path)}, public=["cpd_lo_rx.init"])
     vc3_checks(line, capture, json.loads(log_path.read_text()))

@@ -581,8 +581,8 @@ generator, so the B3 blocks begin at transmit frame counts that are multiples of
    * - ``rdi_tx``
      - TU-3 AIS, TU-3 LOP, UNEQ or TIM in the host view, the hit excluded
 
-``vc3_cnt_valid_o`` pulses once per frame start of the lane's stream, three cycles after ``fs_o`` of the
-interpreter so that it lines up with the monitor's count beats. ``vc3_cnt_o`` then holds, per TUG-3, the
+``vc3_cnt_valid_o`` pulses once per frame start of the lane's stream, four cycles after ``fs_o`` of the
+interpreter, so the frame boundary falls at the same place in the stream as for the monitor's count beats. ``vc3_cnt_o`` then holds, per TUG-3, the
 B3 errors and the REI of the frame that just ended (each saturating at 15) and whether an increment,
 decrement or NDF was accepted in it. The first pulse after reset carries zeros.
 
@@ -911,4 +911,4 @@ the cycle the reset ends, must return zero with its valid flag clear.
    * - Verilator ``-Wall`` and slang on the three modules at ``N = 1`` and ``N = 16``
      - No warnings
 
-No timing estimate has been made for these modules.
+No timing estimate has been made for these modules or for ``cpd_lo_vc3``.

@@ -42,6 +42,7 @@ module cpd_lo_rx
   localparam int unsigned HIT_W = $clog2(HIT_FRAMES + 1);
   localparam int unsigned STS_AIS_BIT = 7;
   localparam int unsigned STS_HIT_BIT = 15;
+  localparam int unsigned TU12_PER_TUG3 = 21;
 
   function automatic slot_t slot_of(tpos_t pos);
     slot_t slot;
@@ -56,7 +57,7 @@ module cpd_lo_rx
     int unsigned rest;
     logic [1:0] k;
     rest = int'(pos) - int'(slot_of(pos)) * int'(TU12_PER_VC4);
-    k = (rest >= 42) ? 2'd2 : ((rest >= 21) ? 2'd1 : 2'd0);
+    k = (rest >= 2 * TU12_PER_TUG3) ? 2'd2 : ((rest >= TU12_PER_TUG3) ? 2'd1 : 2'd0);
     return tug3_index(slot_of(pos), k);
   endfunction
 

@@ -198,6 +198,21 @@ module cpd_top
   cpd_lo_pub_t         pub_a;
   cpd_lo_pub_t         pub_b;
 
+  // groups and VC-3 paths
+  cpd_grp_tbl_t                      grp_add;
+  cpd_grp_tbl_t                      grp_drop;
+  cpd_grp_sncp_t [TRIB_GROUPS-1:0]   grp_sncp;
+  cpd_vc3_def_t [TUG3S-1:0]          vc3_def_a;
+  cpd_vc3_def_t [TUG3S-1:0]          vc3_def_b;
+  logic                              vc3_cnt_valid [LINES];
+  cpd_vc3_cnt_t [TUG3S-1:0]          vc3_cnt [LINES];
+  cpd_vc3_beat_t                     vc3_a;
+  cpd_vc3_beat_t                     vc3_b;
+  logic [N-1:0][C3_ADJ_W-1:0]        au_adj_a;
+  logic [N-1:0][C3_ADJ_W-1:0]        au_adj_b;
+  logic                              vc3_change_a;
+  logic                              vc3_change_b;
+
   // transmit DCC from the host
   logic [1:0]   dcc_tx_pop [LINES];
   logic [1:0]   dcc_tx_avail [LINES];
@@ -386,6 +401,19 @@ module cpd_top
     .gtb_ds3_o(gtb_ds3)
   );
 
+  // the desynchronizer's group engine works ahead of its egress visits
+  ttb_t gtb_lead_e3;
+  ttb_t gtb_lead_ds3;
+
+  cpd_group_time #(
+    .LEAD(DESYNC_GTB_LEAD)
+  ) u_group_time_lead (
+    .clk      (tx_clk),
+    .rst_n    (tx_rst_sync_n),
+    .gtb_e3_o (gtb_lead_e3),
+    .gtb_ds3_o(gtb_lead_ds3)
+  );
+
   // add path
   cpd_mapper u_mapper (
     .clk           (tx_clk),
@@ -404,6 +432,17 @@ module cpd_top
     .pub_b_addr_o  (pub_b_addr),
     .pub_b_i       (pub_b),
     .sncp_sel_i    (sncp_sel),
+    .grp_i         (grp_add),
+    .gtb_e3_i      (gtb_e3),
+    .gtb_ds3_i     (gtb_ds3),
+    .j1_len64_i    (cfg.vc3.j1_len64),
+    .grp_sncp_i    (grp_sncp),
+    .vc3_def_a_i   (vc3_def_a),
+    .vc3_def_b_i   (vc3_def_b),
+    .vc3_cnt_a_valid_i(vc3_cnt_valid[0]),
+    .vc3_cnt_b_valid_i(vc3_cnt_valid[1]),
+    .vc3_cnt_a_i   (vc3_cnt[0]),
+    .vc3_cnt_b_i   (vc3_cnt[1]),
     .commit_i      (commit),
     .commit_busy_o (commit_busy[UNIT_MAPPER]),
     .reg_req_i     (tbl_req[UNIT_MAPPER]),
@@ -507,7 +546,16 @@ module cpd_top
     .reg_req_i     (tbl_req[UNIT_LO_A]),
     .reg_rsp_o     (tbl_rsp[UNIT_LO_A]),
     .j2_o          (j2_acc[0]),
-    .change_o      (lo_change_a)
+    .change_o      (lo_change_a),
+    .grp_i         (grp_drop),
+    .ho_sts_i      (ho_sts),
+    .j1_len64_i    (cfg.vc3.j1_len64),
+    .vc3_o         (vc3_a),
+    .vc3_def_o     (vc3_def_a),
+    .vc3_cnt_valid_o(vc3_cnt_valid[0]),
+    .vc3_cnt_o     (vc3_cnt[0]),
+    .au_adj_o      (au_adj_a),
+    .vc3_change_o  (vc3_change_a)
   );
 
   cpd_lo_rx #(
@@ -530,7 +578,16 @@ module cpd_top
     .reg_req_i     (tbl_req[UNIT_LO_B]),
     .reg_rsp_o     (tbl_rsp[UNIT_LO_B]),
     .j2_o          (j2_acc[1]),
-    .change_o      (lo_change_b)
+    .change_o      (lo_change_b),
+    .grp_i         (grp_drop),
+    .ho_sts_i      (ho_sts),
+    .j1_len64_i    (cfg.vc3.j1_len64),
+    .vc3_o         (vc3_b),
+    .vc3_def_o     (vc3_def_b),
+    .vc3_cnt_valid_o(vc3_cnt_valid[1]),
+    .vc3_cnt_o     (vc3_cnt[1]),
+    .au_adj_o      (au_adj_b),
+    .vc3_change_o  (vc3_change_b)
   );
 
   // VC-12 cross-connect and SNCP
@@ -551,7 +608,12 @@ module cpd_top
     .commit_busy_o (commit_busy[UNIT_VC12XC]),
     .reg_req_i     (tbl_req[UNIT_VC12XC]),
     .reg_rsp_o     (tbl_rsp[UNIT_VC12XC]),
-    .switch_o      (sncp_switch)
+    .switch_o      (sncp_switch),
+    .grp_add_o     (grp_add),
+    .grp_drop_o    (grp_drop),
+    .vc3_def_a_i   (vc3_def_a),
+    .vc3_def_b_i   (vc3_def_b),
+    .grp_sncp_o    (grp_sncp)
   );
 
   // desynchronizer
@@ -563,6 +625,14 @@ module cpd_top
     .vc12_a_i      (vc12_a),
     .vc12_b_i      (vc12_b),
     .sel_i         (sncp_sel),
+    .grp_i         (grp_drop),
+    .gtb_e3_i      (gtb_lead_e3),
+    .gtb_ds3_i     (gtb_lead_ds3),
+    .grp_sncp_i    (grp_sncp),
+    .vc3_a_i       (vc3_a),
+    .vc3_b_i       (vc3_b),
+    .au_adj_a_i    (au_adj_a),
+    .au_adj_b_i    (au_adj_b),
     .commit_i      (commit),
     .commit_busy_o (commit_busy[UNIT_DESYNC]),
     .reg_req_i     (tbl_req[UNIT_DESYNC]),
@@ -597,6 +667,7 @@ module cpd_top
     status.sncp_switch = sncp_switch;
     status.desync_slip = desync_slip;
     status.mapper_slip = mapper_slip;
+    status.vc3_change = {vc3_change_b, vc3_change_a};
   end
 
   // host
@@ -629,6 +700,8 @@ module cpd_top
     .rpt_i        (rpt),
     .ho_cnt_valid_i(ho_cnt_valid),
     .ho_cnt_i     (ho_cnt),
+    .vc3_cnt_valid_i(vc3_cnt_valid),
+    .vc3_cnt_i    (vc3_cnt),
     .j1_pub_i     (j1_pub),
     .j2_i         (j2_acc),
     .dcc_pop_i    (dcc_tx_pop),

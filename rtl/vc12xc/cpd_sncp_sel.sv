@@ -1,6 +1,9 @@
 module cpd_sncp_sel
   import cpd_pkg::*;
 #(
+    parameter int unsigned DEPTH = E1S,
+    parameter int unsigned OUT_LAT = SNCP_LAT,
+    localparam int unsigned INDEX_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     localparam int unsigned CMD_W = 3,
     localparam int unsigned MIRROR_W = 16,
     localparam int unsigned HOLD_COUNT_W = 21,
@@ -11,17 +14,21 @@ module cpd_sncp_sel
     input cpd_cfg_sncp_t cfg_i,
 
     // reset sweep
-    input logic init_i,
-    input e1_t  init_addr_i,
+    input logic               init_i,
+    input logic [INDEX_W-1:0] init_addr_i,
 
     // evaluation slot, the drop entry arrives one cycle later
     input logic                         eval_i,
-    input e1_t                          eval_e1_i,
+    input logic           [INDEX_W-1:0] eval_e1_i,
     input logic           [FRAME_W-1:0] eval_frame_i,
     input logic                         drop_a_en_i,
     input cpd_tu12_addr_t               drop_a_i,
     input logic                         drop_b_en_i,
     input cpd_tu12_addr_t               drop_b_i,
+
+    // with the drop entry: park holds the entry cleared, fresh starts it from a cleared state
+    input logic eval_park_i,
+    input logic eval_fresh_i,
 
     // status of both copies, one cycle after the address
     /* verilator lint_off UNUSEDSIGNAL */
@@ -34,15 +41,15 @@ module cpd_sncp_sel
 
     // host commands and readback
     input  logic                cmd_we_i,
-    input  e1_t                 cmd_addr_i,
+    input  logic [ INDEX_W-1:0] cmd_addr_i,
     input  logic [   CMD_W-1:0] cmd_i,
     input  logic                cmd_seq_i,
     output logic                cmd_inflight_o,
     input  logic                mirror_re_i,
-    input  e1_t                 mirror_addr_i,
+    input  logic [ INDEX_W-1:0] mirror_addr_i,
     output logic [MIRROR_W-1:0] mirror_o,
 
-    // result, SNCP_LAT after the evaluation slot
+    // result, OUT_LAT after the evaluation slot
     output cpd_sncp_sel_t sel_o,
     output logic          switch_o
 );
@@ -111,20 +118,20 @@ module cpd_sncp_sel
   endfunction
 
   // state, command and readback RAMs
-  sel_entry_t state_rdata;
-  cmd_entry_t cmd_rdata;
-  logic       state_we;
-  e1_t        state_waddr;
-  sel_entry_t state_wdata;
-  logic       cmd_ram_we;
-  e1_t        cmd_ram_waddr;
-  cmd_entry_t cmd_ram_wdata;
-  logic       mirror_we;
-  mirror_t    mirror_wdata;
+  sel_entry_t               state_rdata;
+  cmd_entry_t               cmd_rdata;
+  logic                     state_we;
+  logic       [INDEX_W-1:0] state_waddr;
+  sel_entry_t               state_wdata;
+  logic                     cmd_ram_we;
+  logic       [INDEX_W-1:0] cmd_ram_waddr;
+  cmd_entry_t               cmd_ram_wdata;
+  logic                     mirror_we;
+  mirror_t                  mirror_wdata;
 
   cpd_ram_1r1w #(
       .WIDTH($bits(sel_entry_t)),
-      .DEPTH(E1S)
+      .DEPTH(DEPTH)
   ) u_state_ram (
       .clk    (clk),
       .we_i   (state_we),
@@ -150,7 +157,7 @@ module cpd_sncp_sel
 
   cpd_ram_1r1w #(
       .WIDTH($bits(cmd_entry_t)),
-      .DEPTH(E1S)
+      .DEPTH(DEPTH)
   ) u_cmd_ram (
       .clk    (clk),
       .we_i   (cmd_ram_we),
@@ -163,7 +170,7 @@ module cpd_sncp_sel
 
   cpd_ram_1r1w #(
       .WIDTH(MIRROR_W),
-      .DEPTH(E1S)
+      .DEPTH(DEPTH)
   ) u_mirror_ram (
       .clk    (clk),
       .we_i   (mirror_we),
@@ -195,10 +202,10 @@ module cpd_sncp_sel
   end
 
   // entry, state and command read back
-  logic       s1_valid;
-  e1_t        s1_e1;
-  wtr_count_t s1_frame;
-  logic       s1_init;
+  logic                     s1_valid;
+  logic       [INDEX_W-1:0] s1_e1;
+  wtr_count_t               s1_frame;
+  logic                     s1_init;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -226,16 +233,17 @@ module cpd_sncp_sel
   assign sts_b_addr_o = drop_pos(drop_b_i);
 
   // status arrives
-  logic       s2_valid;
-  e1_t        s2_e1;
-  wtr_count_t s2_frame;
-  logic       s2_init;
-  tpos_t      s2_pos_a;
-  tpos_t      s2_pos_b;
-  logic       s2_en_a;
-  logic       s2_en_b;
-  sel_entry_t s2_state;
-  cmd_entry_t s2_cmd;
+  logic                     s2_valid;
+  logic       [INDEX_W-1:0] s2_e1;
+  wtr_count_t               s2_frame;
+  logic                     s2_init;
+  tpos_t                    s2_pos_a;
+  tpos_t                    s2_pos_b;
+  logic                     s2_en_a;
+  logic                     s2_en_b;
+  sel_entry_t               s2_state;
+  cmd_entry_t               s2_cmd;
+  logic                     s2_park;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -249,6 +257,7 @@ module cpd_sncp_sel
       s2_en_b  <= 1'b0;
       s2_state <= '0;
       s2_cmd   <= '0;
+      s2_park  <= 1'b0;
     end else begin
       s2_valid <= s1_valid;
       s2_e1    <= s1_e1;
@@ -259,7 +268,12 @@ module cpd_sncp_sel
       s2_en_a  <= drop_a_en_i;
       s2_en_b  <= drop_b_en_i;
       s2_state <= state_rdata;
-      s2_cmd   <= cmd_rdata;
+      if (eval_park_i || eval_fresh_i) begin
+        s2_state     <= '0;
+        s2_state.seq <= state_rdata.seq;
+      end
+      s2_cmd  <= cmd_rdata;
+      s2_park <= eval_park_i;
     end
   end
 
@@ -284,20 +298,21 @@ module cpd_sncp_sel
                           cfg_i.holdoff_frames);
   end
 
-  logic       s3_valid;
-  e1_t        s3_e1;
-  wtr_count_t s3_frame;
-  logic       s3_init;
-  tpos_t      s3_pos_a;
-  tpos_t      s3_pos_b;
-  sel_entry_t s3_state;
-  cmd_entry_t s3_cmd;
-  logic       s3_raw_sf_a;
-  logic       s3_raw_sf_b;
-  logic       s3_sf_a;
-  logic       s3_sf_b;
-  logic       s3_sd_a;
-  logic       s3_sd_b;
+  logic                     s3_valid;
+  logic       [INDEX_W-1:0] s3_e1;
+  wtr_count_t               s3_frame;
+  logic                     s3_init;
+  tpos_t                    s3_pos_a;
+  tpos_t                    s3_pos_b;
+  sel_entry_t               s3_state;
+  cmd_entry_t               s3_cmd;
+  logic                     s3_raw_sf_a;
+  logic                     s3_raw_sf_b;
+  logic                     s3_sf_a;
+  logic                     s3_sf_b;
+  logic                     s3_sd_a;
+  logic                     s3_sd_b;
+  logic                     s3_park;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -315,6 +330,7 @@ module cpd_sncp_sel
       s3_sf_b     <= 1'b0;
       s3_sd_a     <= 1'b0;
       s3_sd_b     <= 1'b0;
+      s3_park     <= 1'b0;
     end else begin
       s3_valid        <= s2_valid;
       s3_e1           <= s2_e1;
@@ -332,6 +348,7 @@ module cpd_sncp_sel
       s3_sf_b         <= ~s2_en_b | (raw_sf_b & hold_b.expired);
       s3_sd_a         <= raw_sd_a & hold_a.expired;
       s3_sd_b         <= raw_sd_b & hold_b.expired;
+      s3_park         <= s2_park;
     end
   end
 
@@ -382,6 +399,10 @@ module cpd_sncp_sel
       nxt.wtr_start = s3_state.wtr ? s3_state.wtr_start : s3_frame;
     end
     nxt.sel_b = want_b;
+    if (s3_park) begin
+      nxt     = '0;
+      nxt.seq = s3_cmd.seq;
+    end
   end
 
   // write back, the sweep owns the ports while it runs
@@ -402,10 +423,10 @@ module cpd_sncp_sel
     mirror_wdata.seq   = ~init_i & nxt.seq;
     mirror_wdata.sel_b = ~init_i & nxt.sel_b;
     mirror_wdata.wtr   = ~init_i & nxt.wtr;
-    mirror_wdata.sf_a  = ~init_i & s3_sf_a;
-    mirror_wdata.sd_a  = ~init_i & s3_sd_a;
-    mirror_wdata.sf_b  = ~init_i & s3_sf_b;
-    mirror_wdata.sd_b  = ~init_i & s3_sd_b;
+    mirror_wdata.sf_a  = ~init_i & ~s3_park & s3_sf_a;
+    mirror_wdata.sd_a  = ~init_i & ~s3_park & s3_sd_a;
+    mirror_wdata.sf_b  = ~init_i & ~s3_park & s3_sf_b;
+    mirror_wdata.sd_b  = ~init_i & ~s3_park & s3_sd_b;
   end
 
   // selection out, padded to the fixed latency
@@ -416,18 +437,18 @@ module cpd_sncp_sel
       decided <= '0;
     end else begin
       decided.valid    <= s3_valid;
-      decided.e1       <= s3_e1;
+      decided.e1       <= E1_W'(s3_e1);
       decided.pos_a    <= s3_pos_a;
       decided.pos_b    <= s3_pos_b;
       decided.sel_b    <= ~s3_init & nxt.sel_b;
-      decided.switched <= s3_valid & ~s3_init & (nxt.sel_b != s3_state.sel_b);
-      decided.squelch  <= s3_init | (nxt.sel_b ? s3_raw_sf_b : s3_raw_sf_a);
+      decided.switched <= s3_valid & ~s3_init & ~s3_park & (nxt.sel_b != s3_state.sel_b);
+      decided.squelch  <= s3_init | s3_park | (nxt.sel_b ? s3_raw_sf_b : s3_raw_sf_a);
     end
   end
 
   cpd_pipe #(
       .T    (cpd_sncp_sel_t),
-      .DEPTH(SNCP_LAT - DECIDE_LAT)
+      .DEPTH(OUT_LAT - DECIDE_LAT)
   ) u_sel_pipe (
       .clk  (clk),
       .rst_n(rst_n),
@@ -440,9 +461,9 @@ module cpd_sncp_sel
 `ifndef SYNTHESIS
   a_sel_latency :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
-    sel_o.valid |-> sel_o.e1 == $past(
-      eval_e1_i, SNCP_LAT
-  ));
+    sel_o.valid |-> sel_o.e1 == E1_W'($past(
+      eval_e1_i, OUT_LAT
+  )));
   a_cmd_write_clear :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) cmd_we_i |-> !cmd_inflight_o);
   a_sel_in_range :
@@ -457,7 +478,7 @@ module cpd_sncp_sel
     s3_valid && !s3_init && s3_sf_b |-> !nxt.sel_b);
   a_non_revertive_stays :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
-    s3_valid && !s3_init && !cfg_i.revertive && s3_state.sel_b && !s3_sf_b && !s3_sd_b &&
+    s3_valid && !s3_init && !s3_park && !cfg_i.revertive && s3_state.sel_b && !s3_sf_b && !s3_sd_b &&
     s3_cmd.cmd == CMD_CLEAR |-> nxt.sel_b);
 
   // timers under SD and under commands

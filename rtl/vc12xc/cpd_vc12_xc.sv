@@ -1,26 +1,31 @@
 module cpd_vc12_xc
   import cpd_pkg::*;
 (
-    input  logic                clk,
-    input  logic                rst_n,
-    input  cpd_cfg_sncp_t       cfg_i,
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  cpd_cfg_sncp_t                         cfg_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // only the frame start, frame count and egress rotation are used
-    input  cpd_tx_time_t        tm_i,
+    input  cpd_tx_time_t                          tm_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                add_fs_i,
-    input  cpd_add_lookup_req_t add_req_i,
-    output cpd_add_lookup_rsp_t add_rsp_o,
-    output tpos_t               sts_a_addr_o,
-    input  cpd_lo_sts_t         sts_a_i,
-    output tpos_t               sts_b_addr_o,
-    input  cpd_lo_sts_t         sts_b_i,
-    output cpd_sncp_sel_t       sel_o,
-    input  logic                commit_i,
-    output logic                commit_busy_o,
-    input  cpd_reg_req_t        reg_req_i,
-    output cpd_reg_rsp_t        reg_rsp_o,
-    output logic                switch_o
+    input  logic                                  add_fs_i,
+    input  cpd_add_lookup_req_t                   add_req_i,
+    output cpd_add_lookup_rsp_t                   add_rsp_o,
+    output tpos_t                                 sts_a_addr_o,
+    input  cpd_lo_sts_t                           sts_a_i,
+    output tpos_t                                 sts_b_addr_o,
+    input  cpd_lo_sts_t                           sts_b_i,
+    output cpd_sncp_sel_t                         sel_o,
+    output cpd_grp_tbl_t                          grp_add_o,
+    output cpd_grp_tbl_t                          grp_drop_o,
+    input  cpd_vc3_def_t        [      TUG3S-1:0] vc3_def_a_i,
+    input  cpd_vc3_def_t        [      TUG3S-1:0] vc3_def_b_i,
+    output cpd_grp_sncp_t       [TRIB_GROUPS-1:0] grp_sncp_o,
+    input  logic                                  commit_i,
+    output logic                                  commit_busy_o,
+    input  cpd_reg_req_t                          reg_req_i,
+    output cpd_reg_rsp_t                          reg_rsp_o,
+    output logic                                  switch_o
 );
 
   localparam int unsigned MIRROR_W = 16;
@@ -30,6 +35,7 @@ module cpd_vc12_xc
   localparam int unsigned WORD_INVERSE = 3;
   localparam int unsigned ENABLE_BIT = 31;
   localparam logic [2:0] CMD_LAST = 3'd5;
+  localparam int unsigned GROUP_W = (TRIB_GROUPS > 1) ? $clog2(TRIB_GROUPS) : 1;
 
   typedef struct packed {
     logic           add_en;
@@ -66,6 +72,14 @@ module cpd_vc12_xc
     a.l    = w[4:2] - 1'b1;
     a.m    = w[1:0] - 1'b1;
     return a;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // TUG-3 of an E1 address, kept inside the build for a field that word_ok refuses
+  function automatic tug3_t e1_tug3(cpd_tu12_addr_t a);
+    if ((int'(a.slot) < int'(N)) && (a.k < 2'd3)) return tug3_index(a.slot, a.k);
+    return '0;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -137,6 +151,11 @@ module cpd_vc12_xc
   logic                          busy;
   logic                          req_xc;
   logic                          req_cmd;
+  logic                          req_grp;
+  logic                          grp_quiet;
+  logic                          grp_e1_tu3;
+  cpd_reg_rsp_t                  grp_rsp;
+  cpd_grp_tbl_t                  grp_shadow;
   e1_t                           req_e1;
   logic         [           1:0] req_word;
   logic                          req_in_range;
@@ -150,11 +169,12 @@ module cpd_vc12_xc
 
   assign req_xc = reg_req_i.tbl == TBL_VC12_XC;
   assign req_cmd = reg_req_i.tbl == TBL_SNCP_CMD;
+  assign req_grp = reg_req_i.tbl == TBL_GROUP || reg_req_i.tbl == TBL_TUG3;
   assign req_e1 = req_xc ? e1_t'(reg_req_i.index >> 2) : e1_t'(reg_req_i.index);
   assign req_word = req_xc ? reg_req_i.index[1:0] : 2'd0;
   assign req_in_range = req_xc ? (int'(reg_req_i.index[TBL_INDEX_W-1:2]) < int'(E1S)) :
                                  (int'(reg_req_i.index) < int'(E1S));
-  assign quiet = (host_state == HOST_IDLE) || (host_state == HOST_DONE);
+  assign quiet = ((host_state == HOST_IDLE) || (host_state == HOST_DONE)) && grp_quiet;
 
   // banks: bit 0 selects the active drop bank, bit 1 the active inverse bank
   logic drop_bank;
@@ -168,6 +188,11 @@ module cpd_vc12_xc
   logic inv_copy_rd;
   logic inv_copy_wr;
   e1_t  inv_copy_waddr;
+  logic drop_flip;
+  logic inv_flip;
+
+  assign drop_flip = drop_pending && !drop_copy && tm_i.pos.fs && quiet && !init;
+  assign inv_flip = inv_pending && !inv_copy && !inv_copy_wr && add_fs_i && quiet && !init;
 
   assign busy = init | commit_i | drop_pending | inv_pending | drop_copy | inv_copy | inv_copy_wr;
   assign commit_busy_o = busy;
@@ -230,6 +255,11 @@ module cpd_vc12_xc
   tpos_t      old_pos;
   logic       new_en;
   logic       dup;
+  logic       into_tu3;
+  logic       refuse;
+  logic       old_en;
+  tug3_t      old_tug3;
+  tug3_t      new_tug3;
 
   always_comb begin
     shadow_entry = xc_rdata[op_bank];
@@ -250,9 +280,25 @@ module cpd_vc12_xc
         new_entry.b    = word_addr(op_wdata[11:0]);
       end
     endcase
-    new_pos = tu12_pos(word_addr(op_wdata[11:0]));
-    old_pos = tu12_pos(shadow_entry.add);
-    dup     = new_en && shadow_inv.equipped && (shadow_inv.e1 != op_e1);
+    new_pos  = tu12_pos(word_addr(op_wdata[11:0]));
+    old_pos  = tu12_pos(shadow_entry.add);
+    dup      = new_en && shadow_inv.equipped && (shadow_inv.e1 != op_e1);
+    refuse   = (op_word == 2'(WORD_ADD) && dup) || (new_en && into_tu3);
+    new_tug3 = e1_tug3(word_addr(op_wdata[11:0]));
+    unique case (op_word)
+      2'(WORD_ADD): begin
+        old_en   = shadow_entry.add_en;
+        old_tug3 = e1_tug3(shadow_entry.add);
+      end
+      2'(WORD_DROP_A): begin
+        old_en   = shadow_entry.a_en;
+        old_tug3 = e1_tug3(shadow_entry.a);
+      end
+      default: begin
+        old_en   = shadow_entry.b_en;
+        old_tug3 = e1_tug3(shadow_entry.b);
+      end
+    endcase
   end
 
   // RAM ports
@@ -370,7 +416,7 @@ module cpd_vc12_xc
       end
 
       // a write sequence in flight delays the flip to the next frame start
-      if (drop_pending && !drop_copy && tm_i.pos.fs && quiet && !init) begin
+      if (drop_flip) begin
         drop_bank       <= ~drop_bank;
         drop_pending    <= commit_i;
         drop_copy       <= 1'b1;
@@ -382,7 +428,7 @@ module cpd_vc12_xc
 
       inv_copy_wr    <= inv_copy_rd;
       inv_copy_waddr <= inv_copy_addr;
-      if (inv_pending && !inv_copy && !inv_copy_wr && add_fs_i && quiet && !init) begin
+      if (inv_flip) begin
         inv_bank      <= ~inv_bank;
         inv_pending   <= commit_i;
         inv_copy      <= 1'b1;
@@ -416,7 +462,7 @@ module cpd_vc12_xc
         host_inv_re = req_word == 2'(WORD_INVERSE);
       end
     end
-    if (host_state == HOST_CHECK && !(op_word == 2'(WORD_ADD) && dup)) begin
+    if (host_state == HOST_CHECK && !refuse) begin
       host_xc_we = 1'b1;
       if (op_word == 2'(WORD_ADD)) begin
         host_inv_we    = new_en | shadow_entry.add_en;
@@ -438,6 +484,27 @@ module cpd_vc12_xc
 
   logic                cmd_inflight;
   logic                cmd_ok;
+  logic                e1_inflight;
+  logic                grp_inflight;
+  logic [MIRROR_W-1:0] grp_mirror;
+  logic                op_head;
+  logic [ GROUP_W-1:0] op_group;
+  logic                op_owned;
+
+  // entry 21g belongs to the group selector while group g is in E3 or DS3 mode
+  always_comb begin
+    op_head  = 1'b0;
+    op_group = '0;
+    for (int g = 0; g < int'(TRIB_GROUPS); g++) begin
+      if (int'(op_e1) == g * int'(TRIB_GROUP_SLOTS)) begin
+        op_head  = 1'b1;
+        op_group = GROUP_W'(g);
+      end
+    end
+    op_owned = op_head && grp_drop_o.grp[op_group].mode != TRIB_E1;
+  end
+
+  assign cmd_inflight = e1_inflight | (op_head & grp_inflight);
 
   // the command entry carries a toggle that differs from the selector's copy, so a clear is seen once
   assign cmd_ok = reg_req_i.wdata[2:0] <= CMD_LAST && reg_req_i.wdata[31:3] == '0;
@@ -466,7 +533,7 @@ module cpd_vc12_xc
           op_cmd   <= req_cmd;
           op_write <= reg_req_i.write;
           op_bank  <= ~drop_bank;
-          if (reg_req_i.valid && !init) begin
+          if (reg_req_i.valid && !init && !req_grp) begin
             if (!(req_xc || req_cmd) || !req_in_range) begin
               rsp.err    <= 1'b1;
               host_state <= HOST_DONE;
@@ -492,7 +559,7 @@ module cpd_vc12_xc
 
         HOST_READ: begin
           if (op_cmd) begin
-            rsp.rdata <= REG_DATA_W'(mirror_rdata);
+            rsp.rdata <= REG_DATA_W'(op_owned ? grp_mirror : mirror_rdata);
           end else begin
             unique case (op_word)
               2'(WORD_ADD): rsp.rdata <= addr_word(shadow_entry.add_en, shadow_entry.add);
@@ -509,7 +576,7 @@ module cpd_vc12_xc
 
         HOST_CHECK: begin
           clear_pos <= old_pos;
-          if (op_word == 2'(WORD_ADD) && dup) begin
+          if (refuse) begin
             rsp.err    <= 1'b1;
             host_state <= HOST_DONE;
           end else if (op_word == 2'(WORD_ADD) && new_en && shadow_entry.add_en && old_pos != new_pos) begin
@@ -544,7 +611,69 @@ module cpd_vc12_xc
       reg_rsp_o.err   = 1'b0;
       reg_rsp_o.rdata = '0;
     end
+    reg_rsp_o = reg_rsp_o | grp_rsp;
   end
+
+  // group and TUG-3 tables
+
+  assign into_tu3 = grp_e1_tu3;
+
+  cpd_grp_tables u_grp_tables (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .init_i       (init),
+      .busy_i       (busy),
+      .drop_flip_i  (drop_flip),
+      .add_flip_i   (inv_flip),
+      .reg_req_i    (reg_req_i),
+      .reg_rsp_o    (grp_rsp),
+      .quiet_o      (grp_quiet),
+      .e1_side_i    (op_word),
+      .e1_tug3_i    (new_tug3),
+      .e1_tu3_o     (grp_e1_tu3),
+      .e1_move_i    (host_xc_we),
+      .e1_old_en_i  (old_en),
+      .e1_old_tug3_i(old_tug3),
+      .e1_new_en_i  (new_en),
+      .e1_new_tug3_i(new_tug3),
+      .grp_shadow_o (grp_shadow),
+      .grp_add_o    (grp_add_o),
+      .grp_drop_o   (grp_drop_o)
+  );
+
+  // group selectors
+  logic e1_park;
+  logic grp_switch;
+  logic e1_switch;
+
+  cpd_grp_sncp u_grp_sncp (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg_i         (cfg_i),
+      .init_i        (init),
+      .init_e1_i     (init_e1),
+      .slot_i        (tm_i.trib_slot),
+      .frame_i       (tm_i.frame),
+      .grp_i         (grp_drop_o),
+      .grp_next_i    (grp_shadow),
+      .flip_i        (drop_flip),
+      .vc3_def_a_i   (vc3_def_a_i),
+      .vc3_def_b_i   (vc3_def_b_i),
+      .e1_park_o     (e1_park),
+      .cmd_we_i      (cmd_we & op_head),
+      .cmd_addr_i    (op_group),
+      .cmd_i         (op_wdata[2:0]),
+      .cmd_seq_i     (~grp_mirror[7]),
+      .cmd_inflight_o(grp_inflight),
+      .mirror_re_i   (mirror_re & op_head),
+      .mirror_addr_i (op_group),
+      .mirror_o      (grp_mirror),
+      .grp_sncp_o    (grp_sncp_o),
+      .switch_o      (grp_switch)
+  );
+
+  // the group's pulse lands on the slot of its own parked E1, so the two never meet
+  assign switch_o = e1_switch | grp_switch;
 
   // SNCP selector
   cpd_sncp_sel u_sel (
@@ -560,6 +689,8 @@ module cpd_vc12_xc
       .drop_a_i      (eval_entry.a),
       .drop_b_en_i   (eval_entry.b_en),
       .drop_b_i      (eval_entry.b),
+      .eval_park_i   (e1_park),
+      .eval_fresh_i  (1'b0),
       .sts_a_addr_o  (sts_a_addr_o),
       .sts_a_i       (sts_a_i),
       .sts_b_addr_o  (sts_b_addr_o),
@@ -568,12 +699,12 @@ module cpd_vc12_xc
       .cmd_addr_i    (op_e1),
       .cmd_i         (op_wdata[2:0]),
       .cmd_seq_i     (~mirror_rdata[7]),
-      .cmd_inflight_o(cmd_inflight),
+      .cmd_inflight_o(e1_inflight),
       .mirror_re_i   (mirror_re),
       .mirror_addr_i (host_state == HOST_IDLE ? req_e1 : op_e1),
       .mirror_o      (mirror_rdata),
       .sel_o         (sel_o),
-      .switch_o      (switch_o)
+      .switch_o      (e1_switch)
   );
 
 `ifndef SYNTHESIS
@@ -597,6 +728,11 @@ module cpd_vc12_xc
   a_lookup_range :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
     add_req_i.valid |-> (int'(add_req_i.pos) < int'(E1S)));
+  a_one_answer :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+    !(host_state == HOST_DONE && grp_rsp.ready));
+  a_no_switch_collision :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) !(e1_switch && grp_switch));
   a_inverse_unique :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
     host_state == HOST_CHECK && op_word == 2'(WORD_ADD) && new_en && !dup |->

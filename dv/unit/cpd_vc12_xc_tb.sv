@@ -3,33 +3,40 @@ module cpd_vc12_xc_tb
 #(
     parameter int unsigned ADD_FS_DELAY = 7
 ) (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  cpd_cfg_sncp_t                     cfg,
-    input  logic                              commit,
-    input  cpd_reg_req_t                      reg_req,
-    input  cpd_add_lookup_req_t               add_req,
-    input  logic                              sts_we,
-    input  logic                              sts_copy,
-    input  tpos_t                             sts_pos,
-    input  cpd_lo_sts_t                       sts_value,
-    input  e1_t                               probe_e1,
-    input  logic                [FRAME_W-1:0] frame_step,
-    output cpd_add_lookup_rsp_t               add_rsp,
-    output cpd_reg_rsp_t                      reg_rsp,
-    output logic                              busy,
-    output logic                              tm_fs,
-    output logic                              add_fs,
-    output logic                [FRAME_W-1:0] frame,
-    output logic                [       31:0] frame_count,
-    output logic                              probe_sel_b,
-    output logic                              probe_squelch,
-    output tpos_t                             probe_pos_a,
-    output tpos_t                             probe_pos_b,
-    output int unsigned                       probe_switches,
-    output int unsigned                       probe_switch_frame,
-    output int unsigned                       sel_errors,
-    output logic                              switch_any
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  cpd_cfg_sncp_t                         cfg,
+    input  logic                                  commit,
+    input  cpd_reg_req_t                          reg_req,
+    input  cpd_add_lookup_req_t                   add_req,
+    input  logic                                  sts_we,
+    input  logic                                  sts_copy,
+    input  tpos_t                                 sts_pos,
+    input  cpd_lo_sts_t                           sts_value,
+    input  e1_t                                   probe_e1,
+    input  logic                [    FRAME_W-1:0] frame_step,
+    input  cpd_vc3_def_t        [      TUG3S-1:0] vc3_def_a,
+    input  cpd_vc3_def_t        [      TUG3S-1:0] vc3_def_b,
+    output cpd_grp_tbl_t                          grp_add,
+    output cpd_grp_tbl_t                          grp_drop,
+    output cpd_grp_sncp_t       [TRIB_GROUPS-1:0] grp_sncp,
+    output int unsigned                           switch_count,
+    output int unsigned                           grp_sel_errors,
+    output cpd_add_lookup_rsp_t                   add_rsp,
+    output cpd_reg_rsp_t                          reg_rsp,
+    output logic                                  busy,
+    output logic                                  tm_fs,
+    output logic                                  add_fs,
+    output logic                [    FRAME_W-1:0] frame,
+    output logic                [           31:0] frame_count,
+    output logic                                  probe_sel_b,
+    output logic                                  probe_squelch,
+    output tpos_t                                 probe_pos_a,
+    output tpos_t                                 probe_pos_b,
+    output int unsigned                           probe_switches,
+    output int unsigned                           probe_switch_frame,
+    output int unsigned                           sel_errors,
+    output logic                                  switch_any
 );
 
   // timing: frame start, frame count and the egress rotation
@@ -93,6 +100,11 @@ module cpd_vc12_xc_tb
       .sts_b_addr_o (sts_b_addr),
       .sts_b_i      (sts_b),
       .sel_o        (sel),
+      .grp_add_o    (grp_add),
+      .grp_drop_o   (grp_drop),
+      .vc3_def_a_i  (vc3_def_a),
+      .vc3_def_b_i  (vc3_def_b),
+      .grp_sncp_o   (grp_sncp),
       .commit_i     (commit),
       .commit_busy_o(busy),
       .reg_req_i    (reg_req),
@@ -130,6 +142,25 @@ module cpd_vc12_xc_tb
           switch_frame_mem[sel.e1] <= frame_count;
         end
         if (sel.e1 != slot_history[SNCP_LAT-1]) sel_errors <= sel_errors + 1;
+      end
+    end
+  end
+
+  // a group selection may change only SNCP_LAT cycles after the group's first slot
+  cpd_grp_sncp_t [TRIB_GROUPS-1:0] grp_sncp_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      switch_count   <= 0;
+      grp_sel_errors <= 0;
+      grp_sncp_last  <= grp_sncp;
+    end else begin
+      grp_sncp_last <= grp_sncp;
+      if (switch_any) switch_count <= switch_count + 1;
+      for (int g = 0; g < int'(TRIB_GROUPS); g++) begin
+        if (grp_sncp[g] != grp_sncp_last[g] &&
+            int'(slot_history[SNCP_LAT-1]) != g * int'(TRIB_GROUP_SLOTS))
+          grp_sel_errors <= grp_sel_errors + 1;
       end
     end
   end

@@ -19,8 +19,15 @@ FRAME = 2430 * N
 TBL_VC12_XC = 0
 TBL_SNCP_CMD = 1
 TBL_J2_TX = 2
+TBL_GROUP = 9
+TBL_TUG3 = 14
 CLEAR, LOCKOUT, FORCED_B, FORCED_A, MANUAL_B, MANUAL_A = range(6)
 AIS, LOP, UNEQ, TIM, PLM, EXC, DEG, RDI = (1 << b for b in (7, 6, 5, 4, 3, 2, 1, 0))
+TUG3S = 3 * N
+GROUPS = 3 * N
+SLOT_W = max(1, (N - 1).bit_length())
+TRIB_E1, TRIB_E3, TRIB_DS3 = range(3)
+V_AIS, V_LOP, V_UNEQ, V_PLM, V_TIM, V_EXC, V_DEG, V_RDI = (1 << b for b in (7, 6, 5, 4, 3, 2, 1, 0))
 
 
 def addr_word(pos, enable=1):
@@ -31,7 +38,7 @@ def addr_word(pos, enable=1):
 
 
 def pack_req(valid=1, write=0, tbl=0, index=0, wdata=0):
-    return (valid << 53) | (write << 52) | (tbl << 48) | (index << 32) | wdata
+    return (valid << 54) | (write << 53) | (tbl << 48) | (index << 32) | wdata
 
 
 HOLDOFF_MAX = (1 << 20) - 1
@@ -67,8 +74,14 @@ class TableModel:
         self.active_inverse = dict(self.inverse)
         self.active_drop = copy.deepcopy(self.shadow)
 
+    def tu3(self, side, tug3):
+        """Structure check of the group tables, none until a group model is attached."""
+        return False
+
     def write(self, e1, word, enable, pos):
         """Returns True when the write is accepted."""
+        if enable and self.tu3(word, pos // 21):
+            return False
         if word == 0:
             owner = self.inverse.get(pos)
             if enable and owner is not None and owner != e1:
@@ -96,7 +109,7 @@ class Bench:
     async def start(self):
         d = self.dut
         for name in ("commit", "reg_req", "add_req", "sts_we", "sts_copy", "sts_pos", "sts_value",
-                     "probe_e1", "frame_step"):
+                     "probe_e1", "frame_step", "vc3_def_a", "vc3_def_b"):
             getattr(d, name).value = 0
         d.cfg.value = pack_cfg()
         d.rst_n.value = 0
@@ -709,6 +722,504 @@ async def sncp_timer_requests(dut):
         await m.check(f"{name} while waiting to restore", wtr=0)
     dut.cfg.value = pack_cfg()
     assert int(dut.sel_errors.value) == 0
+
+
+def addr_byte(addr):
+    en, slot, k = addr
+    return (en << 7) | (slot << 2) | k
+
+
+def group_word(mode, add=(0, 0, 0), a=(0, 0, 0), b=(0, 0, 0)):
+    return mode | (addr_byte(add) << 8) | (addr_byte(a) << 16) | (addr_byte(b) << 24)
+
+
+def tug3_addr(t, en=1):
+    return (en, t // 3, t % 3)
+
+
+OFF = (0, 0, 0)
+
+
+class GroupModel:
+    """Shadow and active group and TUG-3 tables; every check counts references by a full search."""
+
+    def __init__(self, tables):
+        self.e1 = tables
+        tables.tu3 = lambda side, t: self.tug3[t][side] == 1
+        self.grp = {g: (TRIB_E1, OFF, OFF, OFF) for g in range(GROUPS)}
+        self.tug3 = {t: (0, 0, 0) for t in range(TUG3S)}
+        self.active_add = self.snapshot()
+        self.active_drop = self.snapshot()
+
+    def snapshot(self):
+        return (dict(self.grp), dict(self.tug3))
+
+    def e1_refs(self, side, t):
+        return sum(1 for e in range(E1S) if self.e1.shadow[e][side][0] and self.e1.shadow[e][side][1] // 21 == t)
+
+    def group_refs(self, side, t, skip=None, mode=None):
+        count = 0
+        for g, entry in self.grp.items():
+            en, slot, k = entry[1 + side]
+            if g != skip and en and 3 * slot + k == t and (mode is None or entry[0] == mode):
+                count += 1
+        return count
+
+    def write_group(self, g, word):
+        """Returns True when the write is accepted."""
+        mode = word & 3
+        raw = [(word >> shift) & 0xFF for shift in (8, 16, 24)]
+        if g >= GROUPS or mode == 3 or (word >> 2) & 0x3F:
+            return False
+        addrs = []
+        for byte in raw:
+            slot, k = (byte >> 2) & 0xF, byte & 3
+            if byte & 0x40 or slot >= N or k == 3:
+                return False
+            addrs.append((byte >> 7, slot, k))
+        for side, (en, slot, k) in enumerate(addrs):
+            if en and self.tug3[3 * slot + k][side] == 0:
+                return False
+        en, slot, k = addrs[0]
+        if en and self.group_refs(0, 3 * slot + k, skip=g):
+            return False
+        for side in (1, 2):
+            en, slot, k = addrs[side]
+            other = {TRIB_E3: TRIB_DS3, TRIB_DS3: TRIB_E3}.get(mode)
+            if en and other is not None and self.group_refs(side, 3 * slot + k, skip=g, mode=other):
+                return False
+        self.grp[g] = (mode, *addrs)
+        return True
+
+    def write_tug3(self, t, word):
+        if t >= TUG3S or word >> 3:
+            return False
+        new = tuple((word >> side) & 1 for side in range(3))
+        for side in range(3):
+            old = self.tug3[t][side]
+            if new[side] and not old and self.e1_refs(side, t):
+                return False
+            if old and not new[side] and self.group_refs(side, t):
+                return False
+        self.tug3[t] = new
+        return True
+
+    def read_group(self, g):
+        mode, *addrs = self.grp[g]
+        return group_word(mode, *addrs)
+
+    def read_tug3(self, t):
+        add, a, b = self.tug3[t]
+        return add | (a << 1) | (b << 2)
+
+
+def decode_tables(value):
+    """Packed group and TUG-3 tables of a port, as the model holds them."""
+    addr_w = 1 + SLOT_W + 2
+    entry_w = 2 + 3 * addr_w
+    tug3 = {}
+    for t in range(TUG3S):
+        bits = (value >> (3 * t)) & 7
+        tug3[t] = ((bits >> 2) & 1, (bits >> 1) & 1, bits & 1)
+    grp = {}
+    for g in range(GROUPS):
+        entry = (value >> (3 * TUG3S + g * entry_w)) & ((1 << entry_w) - 1)
+        addrs = []
+        for side in range(3):
+            field = (entry >> ((2 - side) * addr_w)) & ((1 << addr_w) - 1)
+            addrs.append((field >> (addr_w - 1), (field >> 2) & ((1 << SLOT_W) - 1), field & 3))
+        grp[g] = (entry >> (3 * addr_w), *addrs)
+    return (grp, tug3)
+
+
+class GroupBench(Bench):
+    def __init__(self, dut):
+        super().__init__(dut)
+        self.groups = GroupModel(self.model)
+        self.defs = {0: [0] * TUG3S, 1: [0] * TUG3S}
+
+    async def write_group(self, g, word):
+        err, _, _ = await self.access(TBL_GROUP, g, 1, word)
+        accepted = self.groups.write_group(g, word)
+        assert err == (0 if accepted else 1), f"group {g} word {word:08x}: err {err}, model {accepted}"
+        return accepted
+
+    async def write_tug3(self, t, word):
+        err, _, _ = await self.access(TBL_TUG3, t, 1, word)
+        accepted = self.groups.write_tug3(t, word)
+        assert err == (0 if accepted else 1), f"TUG-3 {t} word {word:x}: err {err}, model {accepted}"
+        return accepted
+
+    async def check_shadow(self, e1s=(), full=False):
+        """Group and TUG-3 entries, and the address words of the E1s given, read back as the model holds them.
+
+        The tests use entries 0 to 2 only, so the others are read only when full is set."""
+        indices = range(GROUPS) if full else sorted({0, 1, 2, GROUPS - 1})
+        for g in indices:
+            err, value, _ = await self.access(TBL_GROUP, g)
+            assert err == 0 and value == self.groups.read_group(g), f"group {g} reads {value:08x}"
+        for t in indices:
+            err, value, _ = await self.access(TBL_TUG3, t)
+            assert err == 0 and value == self.groups.read_tug3(t), f"TUG-3 {t} reads {value:x}"
+        for e in e1s:
+            for word in (0, 1, 2):
+                err, value, _ = await self.access(TBL_VC12_XC, e * 4 + word)
+                en, pos = self.model.shadow[e][word]
+                assert value == addr_word(pos, en), f"E1 {e} word {word} reads {value:08x}"
+
+    async def refused(self, tbl, index, word, e1s=()):
+        """A write the model refuses, then the shadow tables unchanged."""
+        if tbl == TBL_GROUP:
+            assert not await self.write_group(index, word)
+        else:
+            assert not await self.write_tug3(index, word)
+        await self.check_shadow(e1s)
+
+    async def set_def(self, copy_index, t, value):
+        self.defs[copy_index][t] = value
+        packed = sum(v << (8 * i) for i, v in enumerate(self.defs[copy_index]))
+        getattr(self.dut, "vc3_def_a" if copy_index == 0 else "vc3_def_b").value = packed
+
+    async def grp_sel(self, g):
+        await ReadOnly()
+        bits = (int(self.dut.grp_sncp.value) >> (2 * g)) & 3
+        await RisingEdge(self.dut.clk)
+        return bits >> 1, bits & 1
+
+    async def switches(self):
+        await ReadOnly()
+        value = int(self.dut.switch_count.value)
+        await RisingEdge(self.dut.clk)
+        return value
+
+    async def free_tug3(self, t, sides=(0, 1, 2)):
+        """Disable the address words of the 21 E1s at their reset positions in TUG-3 t."""
+        for e in range(21 * t, 21 * t + 21):
+            for word in sides:
+                assert await self.write_addr(e, word, e, enable=0)
+
+
+@cocotb.test()
+async def group_tables(dut):
+    """Group and TUG-3 tables: reset, every refusal with no change, reference counts through moves, commit timing."""
+    b = GroupBench(dut)
+    await b.start()
+    gm = b.groups
+
+    # an access in the first cycle after reset waits for the clear
+    err, value, waited = await b.access(TBL_GROUP, GROUPS - 1)
+    assert err == 0 and value == 0 and waited >= E1S, f"first group access after {waited} cycles"
+    err, value, waited = await b.access(TBL_TUG3, TUG3S - 1)
+    assert err == 0 and value == 0
+    await b.check_shadow(full=True)
+
+    # index and field range, also with the enable clear
+    for tbl in (TBL_GROUP, TBL_TUG3):
+        assert (await b.access(tbl, 3 * N))[0] == 1, "read above the last index answered"
+        assert (await b.access(tbl, 3 * N, 1, 0))[0] == 1, "write above the last index accepted"
+    bad = [3, group_word(TRIB_E3) | 0x4, group_word(TRIB_E1) | 0x80]
+    for shift in (8, 16, 24):
+        bad += [3 << shift, 0x40 << shift, 0xC3 << shift]
+        if N < 16:
+            bad.append((N << 2) << shift)
+    for word in bad:
+        await b.refused(TBL_GROUP, 0, word)
+    await b.refused(TBL_TUG3, 0, 0x8)
+    await b.refused(TBL_TUG3, 0, 0x1 | (1 << 31))
+
+    # an enabled group address into a TUG-2-structured TUG-3
+    await b.refused(TBL_GROUP, 0, group_word(TRIB_E3, a=tug3_addr(1)))
+    assert await b.write_group(0, group_word(TRIB_E3, a=tug3_addr(1, en=0)))
+
+    # a TUG-3 with E1 references keeps its TUG-2s, down to the last reference
+    await b.refused(TBL_TUG3, 1, 0b010)
+    for e in range(22, 42):
+        assert await b.write_addr(e, 1, e, enable=0)
+    await b.refused(TBL_TUG3, 1, 0b010, e1s=(21,))
+    assert await b.write_addr(21, 1, 0)
+    assert await b.write_tug3(1, 0b010)
+
+    # E1 addresses into a TU-3-structured TUG-3: refused enabled, accepted disabled, other sides unaffected
+    assert not await b.write_addr(22, 1, 25)
+    assert not await b.write_addr(0, 1, 21)
+    await b.check_shadow(e1s=(0, 22))
+    assert await b.write_addr(22, 1, 25, enable=0)
+    assert await b.write_addr(22, 2, 25)
+    assert await b.write_addr(22, 0, 22)
+
+    # group references hold the TU-3 structure
+    assert await b.write_group(0, group_word(TRIB_E3, a=tug3_addr(1)))
+    await b.refused(TBL_TUG3, 1, 0)
+    assert await b.write_group(0, group_word(TRIB_E3, a=tug3_addr(1)))
+
+    # rates on one drop TUG-3 must agree, whatever the other copy does
+    await b.refused(TBL_GROUP, 1, group_word(TRIB_DS3, a=tug3_addr(1)))
+    assert await b.write_group(1, group_word(TRIB_E3, a=tug3_addr(1)))
+    await b.refused(TBL_GROUP, 0, group_word(TRIB_DS3, a=tug3_addr(1)))
+    assert await b.write_group(1, group_word(TRIB_E1, a=tug3_addr(1)))
+    assert await b.write_group(0, group_word(TRIB_DS3, a=tug3_addr(1)))
+    await b.refused(TBL_GROUP, 1, group_word(TRIB_E3, a=tug3_addr(1)))
+    assert await b.write_group(1, group_word(TRIB_DS3, a=tug3_addr(1)))
+    await b.refused(TBL_TUG3, 1, 0)
+
+    # one add TUG-3 per group, freed before it is taken
+    await b.free_tug3(2, sides=(0,))
+    assert await b.write_addr(42, 0, 43)
+    await b.refused(TBL_TUG3, 2, 0b001, e1s=(42,))
+    assert await b.write_addr(42, 0, 43, enable=0)
+    assert await b.write_tug3(2, 0b001)
+    assert not await b.write_addr(42, 0, 42)
+    assert await b.write_group(0, group_word(TRIB_DS3, add=tug3_addr(2), a=tug3_addr(1)))
+    await b.refused(TBL_GROUP, 1, group_word(TRIB_DS3, add=tug3_addr(2), a=tug3_addr(1)))
+    assert await b.write_group(0, group_word(TRIB_DS3, add=tug3_addr(2), a=tug3_addr(1)))
+    await b.refused(TBL_TUG3, 2, 0)
+    assert await b.write_group(0, group_word(TRIB_DS3, a=tug3_addr(1)))
+    assert await b.write_group(1, group_word(TRIB_DS3, add=tug3_addr(2), a=tug3_addr(1)))
+    await b.refused(TBL_TUG3, 2, 0)
+
+    # counts through moves: copy A of TUG-3 0 holds 22 E1 references after the move of E1 21
+    for e in range(0, 21):
+        assert await b.write_addr(e, 1, e, enable=0)
+    assert await b.write_addr(0, 1, 0, enable=0)
+    await b.refused(TBL_TUG3, 0, 0b010, e1s=(21,))
+    assert await b.write_addr(21, 1, 7, enable=0)
+    assert await b.write_tug3(0, 0b010)
+    assert not await b.write_addr(21, 1, 7)
+
+    # a group moved to TUG-3 0 leaves one reference on TUG-3 1, then none
+    assert await b.write_group(1, group_word(TRIB_DS3, add=tug3_addr(2), a=tug3_addr(0)))
+    await b.refused(TBL_TUG3, 1, 0)
+    assert await b.write_group(0, group_word(TRIB_DS3))
+    assert await b.write_tug3(1, 0)
+    assert await b.write_addr(21, 1, 21)
+    await b.check_shadow(e1s=(0, 21, 22, 42))
+
+    # nothing is active before the commit
+    for name, active in (("grp_add", gm.active_add), ("grp_drop", gm.active_drop)):
+        assert decode_tables(int(getattr(dut, name).value)) == active, f"{name} moved before the commit"
+
+    # commit just after a drop frame start: grp_drop flips at the next one, grp_add at the next add frame start
+    await b.wait_for("tm_fs")
+    await RisingEdge(dut.clk)
+    dut.commit.value = 1
+    await RisingEdge(dut.clk)
+    dut.commit.value = 0
+    old_raw = {name: int(getattr(dut, name).value) for name in ("grp_drop", "grp_add")}
+    new = gm.snapshot()
+    first_fs = {"tm_fs": None, "add_fs": None}
+    flips = {}
+    for cycle in range(FRAME + 20):
+        await ReadOnly()
+        for name, fs in (("grp_drop", "tm_fs"), ("grp_add", "add_fs")):
+            raw = int(getattr(dut, name).value)
+            if name not in flips and raw != old_raw[name]:
+                assert decode_tables(raw) == new, f"{name} flipped to other contents"
+                assert first_fs[fs] is not None and cycle == first_fs[fs] + 1, \
+                    f"{name} flipped in cycle {cycle}, first {fs} in cycle {first_fs[fs]}"
+                flips[name] = cycle
+        for fs in first_fs:
+            if first_fs[fs] is None and int(getattr(dut, fs).value):
+                first_fs[fs] = cycle
+        await RisingEdge(dut.clk)
+    assert set(flips) == {"grp_drop", "grp_add"}, f"flips seen: {flips}"
+    dut._log.info(f"flips at cycles {flips}")
+    gm.active_add = gm.active_drop = gm.snapshot()
+    while int(dut.busy.value):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+    await RisingEdge(dut.clk)
+
+    # a group write after a commit waits for it and reaches the shadow bank only
+    dut.commit.value = 1
+    await RisingEdge(dut.clk)
+    dut.commit.value = 0
+    err, _, waited = await b.access(TBL_GROUP, 2, 1, group_word(TRIB_E3))
+    assert err == 0 and waited > E1S, f"write after commit answered after {waited} cycles"
+    assert gm.write_group(2, group_word(TRIB_E3))
+    await ReadOnly()
+    assert decode_tables(int(dut.grp_drop.value)) == gm.active_drop, "held write reached the active bank"
+    await RisingEdge(dut.clk)
+    await commit_and_wait(b)
+    await b.frames(1)
+    assert decode_tables(int(dut.grp_drop.value)) == gm.snapshot()
+    assert decode_tables(int(dut.grp_add.value)) == gm.snapshot()
+    await b.check_shadow(e1s=(0, 21, 22), full=True)
+
+    # a transmit reset returns every table and count to its reset state
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 3)
+    dut.rst_n.value = 1
+    b.model = TableModel()
+    b.groups = GroupModel(b.model)
+    await b.check_shadow(e1s=(21,), full=True)
+    await b.refused(TBL_TUG3, 0, 0b100)
+    assert int(dut.sel_errors.value) == 0
+
+
+async def group_into_tu3(b, g, mode):
+    """Free TUG-3 g on all sides, make it a TU-3 and put group g on it, committed."""
+    await b.free_tug3(g)
+    assert await b.write_tug3(g, 0b111)
+    assert await b.write_group(g, group_word(mode, tug3_addr(g), tug3_addr(g), tug3_addr(g)))
+    await commit_and_wait(b)
+    await settle(b)
+
+
+async def rotation(b):
+    await ClockCycles(b.dut.clk, E1S + 20)
+
+
+@cocotb.test()
+async def group_selector(dut):
+    """Group SNCP: defects per copy, hold-off, wait-to-restore, commands on entry 21g, restart on a new path."""
+    b = GroupBench(dut)
+    await b.start()
+    g = 1
+    head = 21 * g
+    await group_into_tu3(b, g, TRIB_E3)
+    assert await b.grp_sel(g) == (0, 0), "group not on a clean copy A"
+    assert await b.grp_sel(0) == (0, 1), "group in E1 mode not parked"
+    sel_b, squelch, _, _, _ = await b.probe(head + 1)
+    assert (sel_b, squelch) == (0, 1), "E1 of a group in E3 mode not parked"
+
+    # SF on A moves the group within one rotation, non-revertive stays
+    count = await b.switches()
+    await b.set_def(0, g, V_AIS)
+    await rotation(b)
+    assert await b.grp_sel(g) == (1, 0), "no move within one rotation of SF on A"
+    assert await b.switches() == count + 1, "group switch not pulsed once"
+    err, value, _ = await b.access(TBL_SNCP_CMD, head)
+    assert err == 0 and (value >> 8) & 1 and (value >> 12) & 1, f"entry {head} view {value:08x}"
+    await b.set_def(0, g, 0)
+    await settle(b, 2)
+    assert await b.grp_sel(g) == (1, 0), "non-revertive group left B"
+
+    # SF on B returns to A, both failed squelch on A
+    await b.set_def(1, g, V_LOP)
+    await settle(b)
+    assert await b.grp_sel(g) == (0, 0), "SF on B must return to a clean A"
+    await b.set_def(0, g, V_UNEQ)
+    await settle(b)
+    assert await b.grp_sel(g) == (0, 1), "both failed must squelch on A"
+    await b.set_def(0, g, 0)
+    await b.set_def(1, g, 0)
+    await settle(b)
+
+    # PLM is SF, TIM only with tim_sf, SD only with sd_enable, degraded and RDI never
+    for value, cfg, moves in ((V_PLM, {}, 1), (V_TIM, {}, 0), (V_TIM, {"tim_sf": 1}, 1), (V_EXC, {}, 0),
+                              (V_EXC, {"sd_enable": 1}, 1), (V_DEG | V_RDI, {"sd_enable": 1}, 0)):
+        dut.cfg.value = pack_cfg(**cfg)
+        await b.set_def(0, g, value)
+        await settle(b)
+        assert await b.grp_sel(g) == (moves, 0), f"defect {value:02x} with {cfg}: wrong copy"
+        await b.set_def(0, g, 0)
+        await b.set_def(1, g, V_AIS)
+        await settle(b)
+        await b.set_def(1, g, 0)
+        await settle(b)
+        assert await b.grp_sel(g) == (0, 0)
+    dut.cfg.value = pack_cfg()
+
+    # hold-off of 2 frames from the frame of the first evaluation with the defect
+    dut.cfg.value = pack_cfg(holdoff=2)
+    await b.wait_for("tm_fs")
+    await RisingEdge(dut.clk)
+    await b.set_def(0, g, V_AIS)
+    await b.frames(0.9)
+    await b.set_def(0, g, 0)
+    await settle(b, 2)
+    assert await b.grp_sel(g) == (0, 0), "moved on a defect shorter than the hold-off"
+    await b.wait_for("tm_fs")
+    await RisingEdge(dut.clk)
+    await b.set_def(0, g, V_LOP)
+    await b.frames(1.9)
+    assert (await b.grp_sel(g))[0] == 0, "moved before the hold-off expired"
+    await b.frames(0.1)
+    await rotation(b)
+    assert (await b.grp_sel(g))[0] == 1, "no move when the hold-off expired"
+
+    # revertive, wait-to-restore of 3 frames from the first clean evaluation
+    dut.cfg.value = pack_cfg(wtr=3, revertive=1)
+    await b.wait_for("tm_fs")
+    await RisingEdge(dut.clk)
+    await b.set_def(0, g, 0)
+    await b.frames(2.9)
+    assert (await b.grp_sel(g))[0] == 1, "reverted before the wait-to-restore expired"
+    err, value, _ = await b.access(TBL_SNCP_CMD, head)
+    assert (value >> 9) & 1, f"wait-to-restore not in the view {value:08x}"
+    await b.frames(0.1)
+    await rotation(b)
+    assert await b.grp_sel(g) == (0, 0), "did not revert when the wait-to-restore expired"
+    dut.cfg.value = pack_cfg()
+
+    # commands on entry 21g reach the group, entry 21g + 1 and E1 mode entries stay with the E1s
+    assert (await b.access(TBL_SNCP_CMD, head, 1, FORCED_B))[0] == 0
+    await settle(b)
+    assert await b.grp_sel(g) == (1, 0), "forced to B not taken"
+    err, value, _ = await b.access(TBL_SNCP_CMD, head)
+    assert value & 7 == FORCED_B and (value >> 8) & 1, f"group view {value:08x}"
+    err, value, _ = await b.access(TBL_SNCP_CMD, head + 1)
+    assert value & 0x1FF == 0, f"parked E1 view {value:08x}"
+    await b.set_def(1, g, V_AIS)
+    await settle(b)
+    assert await b.grp_sel(g) == (0, 0), "SF on B must override forced to B"
+    await b.set_def(1, g, 0)
+    assert (await b.access(TBL_SNCP_CMD, head, 1, LOCKOUT))[0] == 0
+    await b.set_def(0, g, V_AIS)
+    await settle(b)
+    assert await b.grp_sel(g) == (0, 1), "lockout must hold A"
+    assert (await b.access(TBL_SNCP_CMD, head, 1, MANUAL_A))[0] == 0
+    await settle(b)
+    assert await b.grp_sel(g) == (1, 0), "SF on A must override manual to A"
+    await b.set_def(0, g, 0)
+    assert (await b.access(TBL_SNCP_CMD, head, 1, MANUAL_B))[0] == 0
+    await settle(b)
+    assert await b.grp_sel(g) == (1, 0)
+    assert (await b.access(TBL_SNCP_CMD, head, 1, FORCED_A))[0] == 0
+    await settle(b)
+    assert await b.grp_sel(g) == (0, 0), "forced to A not taken"
+    assert (await b.access(TBL_SNCP_CMD, 0, 1, FORCED_B))[0] == 0
+    await settle(b)
+    assert (await b.probe(0))[0] == 1 and await b.grp_sel(0) == (0, 1), "entry 0 of a group in E1 mode is E1 0's"
+    assert (await b.access(TBL_SNCP_CMD, 0, 1, CLEAR))[0] == 0
+    assert (await b.access(TBL_SNCP_CMD, head, 1, CLEAR))[0] == 0
+
+    # a new rate starts the group on A with no timer running
+    dut.cfg.value = pack_cfg(wtr=200, revertive=1)
+    await b.set_def(0, g, V_AIS)
+    await settle(b)
+    await b.set_def(0, g, 0)
+    await settle(b, 1)
+    assert await b.grp_sel(g) == (1, 0)
+    count = await b.switches()
+    assert await b.write_group(g, group_word(TRIB_DS3, tug3_addr(g), tug3_addr(g), tug3_addr(g)))
+    await commit_and_wait(b)
+    await rotation(b)
+    assert await b.grp_sel(g) == (0, 0), "DS3 path did not start on A"
+    err, value, _ = await b.access(TBL_SNCP_CMD, head)
+    assert (value >> 8) & 3 == 0, f"new path view {value:08x}"
+
+    # a drop address change restarts the same way: both disabled squelch on A
+    await b.set_def(0, g, V_AIS)
+    await settle(b)
+    assert await b.grp_sel(g) == (1, 0)
+    assert await b.write_group(g, group_word(TRIB_DS3, tug3_addr(g), tug3_addr(g, en=0), tug3_addr(g, en=0)))
+    await commit_and_wait(b)
+    await settle(b)
+    assert await b.grp_sel(g) == (0, 1), "group without drops not squelched on A"
+    await b.set_def(0, g, 0)
+
+    # a command kept across the return to E1 mode
+    assert (await b.access(TBL_SNCP_CMD, head, 1, MANUAL_B))[0] == 0
+    assert await b.write_group(g, group_word(TRIB_E1, tug3_addr(g), tug3_addr(g, en=0), tug3_addr(g, en=0)))
+    await commit_and_wait(b)
+    await settle(b)
+    err, value, _ = await b.access(TBL_SNCP_CMD, head)
+    assert value & 7 == MANUAL_B, f"E1 {head} lost the command: {value:08x}"
+    assert await b.grp_sel(g) == (0, 1), "group in E1 mode not parked"
+    dut.cfg.value = pack_cfg()
+    assert int(dut.sel_errors.value) == 0
+    assert int(dut.grp_sel_errors.value) == 0, "a group selection changed away from its slot"
 
 
 def run(n, seed):

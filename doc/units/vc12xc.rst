@@ -2,8 +2,9 @@ VC-12 cross-connect and SNCP
 ============================
 
 The VC-12 cross-connect (``cpd_vc12_xc``) holds the per-E1 connection table and the add inverse table,
-answers the mapper's add lookups, and runs the per-E1 SNCP selector (``cpd_sncp_sel``). It runs on
-``tx_clk``. Each E1 ``e`` (0 to 63 x ``N`` - 1) has an add address, a working drop address in copy A and a
+answers the mapper's add lookups, and runs the per-E1 SNCP selector (``cpd_sncp_sel``). It also holds the
+group and TUG-3 tables of the E3 and DS3 tributaries (``cpd_grp_tables``) and runs one SNCP selector per
+group (``cpd_grp_sncp``). It runs on ``tx_clk``. Each E1 ``e`` (0 to 63 x ``N`` - 1) has an add address, a working drop address in copy A and a
 protection drop address in copy B. Each address is a VC-4 slot with a TUG-3, TUG-2, TU-12 triple and its
 own enable. After reset every E1 ``e`` is added at position ``e`` and dropped from position ``e`` of both
 copies, all enabled.
@@ -50,6 +51,22 @@ Ports
      - out
      - ``cpd_sncp_sel_t``
      - Selection of ``sel_o.e1`` = ``tm_i.trib_slot`` delayed ``SNCP_LAT`` (8) cycles
+   * - ``grp_add_o``
+     - out
+     - ``cpd_grp_tbl_t``
+     - Active group and TUG-3 tables of the add side, flipping with the add inverse table
+   * - ``grp_drop_o``
+     - out
+     - ``cpd_grp_tbl_t``
+     - The same tables, flipping with the drop banks
+   * - ``vc3_def_a_i``, ``vc3_def_b_i``
+     - in
+     - ``cpd_vc3_def_t [TUG3S-1:0]``
+     - VC-3 path defects per TUG-3 from the copy A and copy B lanes, as levels
+   * - ``grp_sncp_o``
+     - out
+     - ``cpd_grp_sncp_t [TRIB_GROUPS-1:0]``
+     - Selection of each group, held for a pass
    * - ``commit_i``, ``commit_busy_o``
      - in, out
      - ``logic``
@@ -57,11 +74,11 @@ Ports
    * - ``reg_req_i``, ``reg_rsp_o``
      - in, out
      - ``cpd_reg_req_t``, ``cpd_reg_rsp_t``
-     - Host table port for ``TBL_VC12_XC`` and ``TBL_SNCP_CMD``
+     - Host table port for ``TBL_VC12_XC``, ``TBL_SNCP_CMD``, ``TBL_GROUP`` and ``TBL_TUG3``
    * - ``switch_o``
      - out
      - ``logic``
-     - Pulse with ``sel_o.switched``
+     - Pulse with ``sel_o.switched`` and with every group switch
 
 Connection table
 ----------------
@@ -91,8 +108,10 @@ All other bits must be zero. Position = slot x 63 + (K - 1) x 21 + (L - 1) x 3 +
 owning E1 in its low bits with bit 31 set, or zero when no E1 is added at that position.
 
 A write is refused with ``err`` when the index is at or above 4 x 63 x ``N``, when it targets word 3, when
-any field is out of range or a reserved bit is set (also with the enable clear), and, for word 0 with the
-enable set, when the shadow inverse table already gives the position to another E1. The shadow inverse
+any field is out of range or a reserved bit is set (also with the enable clear), for word 0 with the
+enable set when the shadow inverse table already gives the position to another E1, and for any of words 0
+to 2 with the enable set when the TUG-3 of the position (position div 21) is TU-3-structured on that side
+in the shadow TUG-3 table. The shadow inverse
 table holds every accepted write, so a second E1 asking for a position already taken in the same frame is
 refused. An accepted word 0 write updates the shadow inverse table as well: the E1's previous position is
 released and the new one is taken. Rewriting an E1's own position is accepted.
@@ -115,11 +134,63 @@ evaluated in the cycle after the frame start is the first to use the new bank. T
 the edge that ends the first ``add_fs_i`` cycle after the commit. A lookup presented in the ``add_fs_i``
 cycle reads the old bank and every later one the new bank. If a write is still being applied at a frame
 start (the few cycles between its acceptance and its last RAM write), that table flips at its next frame
-start instead.
+start instead. A group or TUG-3 write in its check or count cycle holds both flips in the same way, and the
+group and TUG-3 tables flip in exactly the cycles in which the banks of ``TBL_VC12_XC`` flip: ``grp_drop_o``
+with the drop banks and ``grp_add_o`` with the add inverse banks. The three tables therefore always take a
+commit in the same frame.
 
 After a flip the new active bank is copied into the shadow bank. The drop side copies the entry that the
 selector reads in each cycle, so it takes exactly 63 x ``N`` cycles. The inverse side copies in cycles with
 no lookup, which the mapper leaves at every SOH, POH and fixed stuff column, so it takes well under a frame.
+
+Group and TUG-3 tables
+----------------------
+
+``TBL_GROUP`` and ``TBL_TUG3`` have the word layouts, reset values and rules of the Group configuration
+section of the interface specification. Both are held in registers, 3 x ``N`` entries each, in three copies:
+the shadow bank that the host writes and reads, the add copy on ``grp_add_o`` and the drop copy on
+``grp_drop_o``. A flip loads a copy from the shadow bank in one cycle, so no copy-back is needed. An index at
+or above 3 x ``N`` is refused at once. Reads return the shadow bank in the cycle after the request and do not
+wait for a commit. A write waits while ``commit_busy_o`` is high, is checked in the next cycle, writes the
+shadow entry at the end of that cycle and updates the counts in the cycle after, so it answers three cycles
+after the request when no commit is busy. An access is not answered while the start-up clear runs.
+
+The unit keeps reference counts of the shadow bank for every TUG-3 t and side (add, copy A, copy B):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 20 55
+
+   * - Count
+     - Width at ``N`` = 16
+     - Contents
+   * - E1 references
+     - 10 bits
+     - Enabled ``TBL_VC12_XC`` words 0, 1 or 2 whose position lies in t. Reset value 21.
+   * - Group references, per mode
+     - 6 bits
+     - Enabled addresses of that side in group entries of that mode (E1, E3 or DS3) that name t. Reset
+       value 0.
+
+An accepted E1 word moves at most one reference, from the TUG-3 of its old address to that of its new one on
+the same side. An accepted group entry moves up to three, one per side, and a mode change moves the
+references between the per-mode counts. Rewriting the present values leaves every count as it was. Every
+check is a single look at one structure bit or at the counts of one TUG-3, selected by the written value or
+by the entry's old value, with no search:
+
+* an enabled E1 word into a TU-3-structured TUG-3 on its side, seen in the check cycle of ``TBL_VC12_XC``;
+* an enabled group address into a TUG-2-structured TUG-3;
+* an enabled add address into a TUG-3 whose group references on the add side, less the entry's own old
+  reference, are not zero;
+* an enabled drop address of an E3 entry into a TUG-3 whose DS3 references on that copy, less the entry's own
+  old reference, are not zero, and the same with E3 and DS3 exchanged;
+* a TUG-3 entry that makes a side ``TUG3_TU3`` while its E1 count is not zero, or ``TUG3_TUG2`` while the sum
+  of its group counts is not zero;
+* a group or TUG-3 word with a reserved bit set or a field out of range (mode 3, slot of ``N`` or more, k = 3),
+  whatever the enables.
+
+A refused write changes neither the shadow bank nor any count. Because the counts are kept for the shadow
+bank and the active copies are only ever loaded from it, the rules hold in every active copy.
 
 Add lookup
 ----------
@@ -260,12 +331,49 @@ evaluated, so it never meets the selector's read of the same entry. A read waits
 the readback RAM returns undefined data when it is read in the cycle in which the selector writes the same
 entry. Either access therefore waits at most 4 cycles.
 
+Group selector
+--------------
+
+Each group g has a selector with the rules, settings, commands, timers and readback of the E1 selector. It is
+a second ``cpd_sncp_sel`` with 3 x ``N`` entries, so the state, command and readback RAMs hold one entry per
+group. The group is evaluated once per rotation, in the cycle in which ``tm_i.trib_slot`` is 21g, which the
+unit finds by following the rotation with a group and visit count rather than by dividing the slot number.
+The group's active drop entry is read from ``grp_drop_o`` in that cycle, and its two drop TUG-3s select the
+copy A and copy B defects one cycle later.
+
+Per copy, SF is a disabled drop address, ``ais``, ``lop``, ``uneq`` or ``plm``, or ``tim`` while
+``cfg_i.tim_sf`` is set. SD is ``exc`` while ``cfg_i.sd_enable`` is set. ``deg`` and ``rdi_tx`` are not used.
+The result is registered into ``grp_sncp_o[g]``, which changes only in the cycle ``SNCP_LAT`` cycles after
+the evaluation, the cycle in which ``sel_o`` carries E1 21g, and holds until the same cycle of the next
+rotation. ``squelch`` is set when the selected copy has SF without hold-off, which includes a disabled
+address.
+
+A group in E1 mode is parked. Its selector writes a cleared state (copy A, no timer) at every evaluation,
+raises no switch and shows copy A squelched. The E1 selector parks the 21 E1s of a group in E3 or DS3 mode in
+the same way, so an E1 whose group returns to E1 mode starts on copy A with no timer running and its command
+kept. When a drop flip gives a group a new mode other than E1, or new drop addresses in E3 or DS3 mode, the
+group's next evaluation starts from the cleared state, so the new path starts on copy A with no timer
+running.
+
+While group g is in E3 or DS3 mode in ``grp_drop_o``, a read of entry 21g of ``TBL_SNCP_CMD`` returns the
+group selector's readback in the layout of the E1 readback. A command written to entry 21g goes to both the
+E1 selector of E1 21g and the group selector, each with its own toggle, so it applies to whichever selector
+the slot has next. The group is evaluated in the same cycle as E1 21g, so the wait for an evaluation in
+flight covers both.
+
+A group switch pulses ``switch_o`` in the cycle ``SNCP_LAT`` cycles after the evaluation. In that cycle
+``sel_o`` carries E1 21g, which is parked whenever the group is not, so an E1 switch and a group switch never
+fall in the same cycle.
+
 Reset
 -----
 
 After ``rst_n`` rises the unit writes the identity map into all banks, clears every command and selector
 state, and answers no host access for 63 x ``N`` cycles. ``sel_o`` shows copy A squelched and lookups
-answer unequipped during that time.
+answer unequipped during that time. The group and TUG-3 tables and their counts are reset by ``rst_n``
+itself: every group in E1 mode with its addresses disabled, every TUG-3 ``TUG3_TUG2`` on all sides, 21 E1
+references per TUG-3 and side, and no group reference. ``grp_sncp_o`` shows copy A squelched until each
+group's first evaluation.
 
 Verification
 ------------
@@ -273,8 +381,11 @@ Verification
 ``dv/unit/test_vc12_xc.py`` runs the unit in the harness ``dv/unit/cpd_vc12_xc_tb.sv``, which generates the
 timing and ``add_fs_i`` seven cycles after each frame start, answers the status ports from tables the test
 writes, records the last selection of every E1, and counts any ``sel_o.e1`` that is not ``trib_slot``
-delayed ``SNCP_LAT``. A Python model of the shadow and active tables gives the expected refusals,
-readbacks and lookups.
+delayed ``SNCP_LAT``. It also drives the VC-3 defects of both copies from the test, counts every
+``switch_o`` pulse, and counts any change of ``grp_sncp_o[g]`` in a cycle other than ``SNCP_LAT`` cycles
+after ``trib_slot`` = 21g. A Python model of the shadow and active tables gives the expected refusals,
+readbacks and lookups. Its group model finds every reference by searching all entries, which the unit
+never does, so the counts are checked against an independent implementation.
 
 .. list-table::
    :header-rows: 1
@@ -303,6 +414,23 @@ readbacks and lookups.
        stopped by SD on A, by SD on B and by each command. After each step the selection and squelch
        are checked against a model of the request table and the hold-off, and the readback against its SF,
        SD and wait-to-restore flags.
+   * - ``group_tables``
+     - Access in the first cycle after reset and the reset readback. Every refusal of the group and TUG-3
+       rules and of the E1 rule into a TU-3-structured TUG-3, each followed by a readback of both tables and
+       of the E1 words involved, and by a write that the model accepts or refuses. Counts through E1 moves,
+       a group moving between TUG-3s, mode changes and rewrites of present values. ``grp_drop_o`` and
+       ``grp_add_o`` flipping in the cycle after the first ``tm_i.pos.fs`` and ``add_fs_i`` after a commit,
+       a group write held by a commit that lands in the shadow bank only, and a transmit reset
+   * - ``group_selector``
+     - A group in E3 mode on TU-3-structured TUG-3s: parked groups and E1s, SF on A moving within one
+       rotation with one ``switch_o`` pulse, non-revertive hold, SF on B, both copies failed, PLM, TIM with
+       and without ``tim_sf``, SD with and without ``sd_enable``, degraded and RDI ignored, hold-off,
+       wait-to-restore, forced, lockout and manual commands through entry 21g and its readback, entry 0 of a
+       group in E1 mode staying with E1 0, a change to DS3 and a change of drop addresses each restarting on
+       copy A with no timer, and a command kept across the return to E1 mode
+
+No case times a group or TUG-3 write so that it is in progress at a frame start. The hold of all three
+flips in that case is covered only by the assertion ``a_no_flip_mid_write``.
 
 Measured at ``N`` = 1, where a rotation is 63 cycles and so 63 frames of the fast count:
 
@@ -337,5 +465,6 @@ Timing estimate
 Mapped at ``N = 16`` by Yosys and ABC onto the ASAP7 RVT slow-corner libraries, with the RAM wrappers as
 black boxes, buffering and sizing, and no wire load, the longest path between registers and RAM ports is
 910 ps for ``cpd_sncp_sel`` mapped alone and 863 ps for the whole ``cpd_vc12_xc`` flattened. This is an
-estimate, not a sign-off, and no layout has been run.
+estimate, not a sign-off, and no layout has been run. The figures were taken before the group and TUG-3
+tables and the group selector were added, and the unit has not been mapped since.
 

@@ -420,7 +420,9 @@ never does, so the counts are checked against an independent implementation.
        of the E1 words involved, and by a write that the model accepts or refuses. Counts through E1 moves,
        a group moving between TUG-3s, mode changes and rewrites of present values. ``grp_drop_o`` and
        ``grp_add_o`` flipping in the cycle after the first ``tm_i.pos.fs`` and ``add_fs_i`` after a commit,
-       a group write held by a commit that lands in the shadow bank only, and a transmit reset
+       a group write held by a commit that lands in the shadow bank only, a group write in its count cycle
+       at a drop frame start that holds ``grp_drop_o`` for one frame while ``grp_add_o`` flips at its own
+       frame start, and a transmit reset
    * - ``group_selector``
      - A group in E3 mode on TU-3-structured TUG-3s: parked groups and E1s, SF on A moving within one
        rotation with one ``switch_o`` pulse, non-revertive hold, SF on B, both copies failed, PLM, TIM with
@@ -428,9 +430,6 @@ never does, so the counts are checked against an independent implementation.
        wait-to-restore, forced, lockout and manual commands through entry 21g and its readback, entry 0 of a
        group in E1 mode staying with E1 0, a change to DS3 and a change of drop addresses each restarting on
        copy A with no timer, and a command kept across the return to E1 mode
-
-No case times a group or TUG-3 write so that it is in progress at a frame start. The hold of all three
-flips in that case is covered only by the assertion ``a_no_flip_mid_write``.
 
 Measured at ``N`` = 1, where a rotation is 63 cycles and so 63 frames of the fast count:
 

@@ -1008,7 +1008,9 @@ async def group_tables(dut):
     new = gm.snapshot()
     first_fs = {"tm_fs": None, "add_fs": None}
     flips = {}
-    for cycle in range(FRAME + 20):
+    for cycle in list(range(30)) + list(range(FRAME - 40, FRAME + 20)):
+        if cycle == FRAME - 40:
+            await ClockCycles(dut.clk, FRAME - 70)
         await ReadOnly()
         for name, fs in (("grp_drop", "tm_fs"), ("grp_add", "add_fs")):
             raw = int(getattr(dut, name).value)
@@ -1044,6 +1046,55 @@ async def group_tables(dut):
     assert decode_tables(int(dut.grp_drop.value)) == gm.snapshot()
     assert decode_tables(int(dut.grp_add.value)) == gm.snapshot()
     await b.check_shadow(e1s=(0, 21, 22), full=True)
+
+    # a group write still being applied at a drop frame start holds the drop flips for a frame
+    await b.wait_for("tm_fs")
+    await RisingEdge(dut.clk)
+    await ClockCycles(dut.clk, FRAME - 3)
+    word = group_word(TRIB_DS3)
+    dut.reg_req.value = pack_req(1, 1, TBL_GROUP, 2, word)
+    await RisingEdge(dut.clk)
+    dut.commit.value = 1
+    await RisingEdge(dut.clk)
+    dut.commit.value = 0
+    assert gm.write_group(2, word)
+    old_raw = {name: int(getattr(dut, name).value) for name in ("grp_drop", "grp_add")}
+    first_fs = {"tm_fs": [], "add_fs": []}
+    flips = {}
+    cycle = 0
+    for last in (30, FRAME + 20):
+        # only the cycles around the held frame start and around the next one are sampled
+        if last > 30:
+            await ClockCycles(dut.clk, FRAME - 40 - cycle)
+            cycle = FRAME - 40
+        while cycle < last:
+            await ReadOnly()
+            rsp = int(dut.reg_rsp.value)
+            if (rsp >> 33) & 1:
+                assert not (rsp >> 32) & 1, "write refused"
+                await RisingEdge(dut.clk)
+                dut.reg_req.value = 0
+                cycle += 1
+                continue
+            for fs in first_fs:
+                if int(getattr(dut, fs).value):
+                    first_fs[fs].append(cycle)
+            for name in ("grp_drop", "grp_add"):
+                if name not in flips and int(getattr(dut, name).value) != old_raw[name]:
+                    flips[name] = cycle
+            await RisingEdge(dut.clk)
+            cycle += 1
+    dut._log.info(f"write at a frame start: frame starts {first_fs}, first changes {flips}")
+    assert first_fs["tm_fs"][0] == 0, "the write was not in progress at the frame start"
+    assert flips["grp_drop"] == first_fs["tm_fs"][1] + 1, "drop flip not held for one frame"
+    assert flips["grp_add"] == first_fs["add_fs"][0] + 1, "add flip not taken at its own frame start"
+    assert decode_tables(int(dut.grp_drop.value)) == gm.snapshot()
+    assert decode_tables(int(dut.grp_add.value)) == gm.snapshot()
+    while int(dut.busy.value):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+    await RisingEdge(dut.clk)
+    gm.active_add = gm.active_drop = gm.snapshot()
 
     # a transmit reset returns every table and count to its reset state
     dut.rst_n.value = 0

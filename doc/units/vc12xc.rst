@@ -4,9 +4,9 @@ VC-12 cross-connect and SNCP
 The VC-12 cross-connect (``cpd_vc12_xc``) holds the per-E1 connection table and the add inverse table,
 answers the mapper's add lookups, and runs the per-E1 SNCP selector (``cpd_sncp_sel``). It also holds the
 group and TUG-3 tables of the E3 and DS3 tributaries (``cpd_grp_tables``) and runs one SNCP selector per
-group (``cpd_grp_sncp``). It runs on ``tx_clk``. Each E1 ``e`` (0 to 63 x ``N`` - 1) has an add address, a working drop address in copy A and a
-protection drop address in copy B. Each address is a VC-4 slot with a TUG-3, TUG-2, TU-12 triple and its
-own enable. After reset every E1 ``e`` is added at position ``e`` and dropped from position ``e`` of both
+group (``cpd_grp_sncp``). It runs on ``tx_clk``. Each E1 ``e`` (0 to 63 x ``N`` - 1) has an add address,
+a working drop address in copy A and a protection drop address in copy B. Each address is a VC-4 slot with a
+TUG-3, TUG-2, TU-12 triple and its own enable. After reset every E1 ``e`` is added at position ``e`` and dropped from position ``e`` of both
 copies, all enabled.
 
 Both tables have two banks. The host writes and reads the shadow bank, and a commit flips each table at the
@@ -111,9 +111,8 @@ A write is refused with ``err`` when the index is at or above 4 x 63 x ``N``, wh
 any field is out of range or a reserved bit is set (also with the enable clear), for word 0 with the
 enable set when the shadow inverse table already gives the position to another E1, and for any of words 0
 to 2 with the enable set when the TUG-3 of the position (position div 21) is TU-3-structured on that side
-in the shadow TUG-3 table. The shadow inverse
-table holds every accepted write, so a second E1 asking for a position already taken in the same frame is
-refused. An accepted word 0 write updates the shadow inverse table as well: the E1's previous position is
+in the shadow TUG-3 table. The shadow inverse table holds every accepted write, so a second E1 asking for a
+position already taken in the same frame is refused. An accepted word 0 write updates the shadow inverse table as well: the E1's previous position is
 released and the new one is taken. Rewriting an E1's own position is accepted.
 
 Two E1s swap their add positions with three writes before one commit: disable the first, move the second
@@ -178,16 +177,16 @@ references between the per-mode counts. Rewriting the present values leaves ever
 check is a single look at one structure bit or at the counts of one TUG-3, selected by the written value or
 by the entry's old value, with no search:
 
-* an enabled E1 word into a TU-3-structured TUG-3 on its side, seen in the check cycle of ``TBL_VC12_XC``;
-* an enabled group address into a TUG-2-structured TUG-3;
+* an enabled E1 word into a TU-3-structured TUG-3 on its side, seen in the check cycle of ``TBL_VC12_XC``
+* an enabled group address into a TUG-2-structured TUG-3
 * an enabled add address into a TUG-3 whose group references on the add side, less the entry's own old
-  reference, are not zero;
+  reference, are not zero
 * an enabled drop address of an E3 entry into a TUG-3 whose DS3 references on that copy, less the entry's own
-  old reference, are not zero, and the same with E3 and DS3 exchanged;
+  old reference, are not zero, and the same with E3 and DS3 exchanged
 * a TUG-3 entry that makes a side ``TUG3_TU3`` while its E1 count is not zero, or ``TUG3_TUG2`` while the sum
-  of its group counts is not zero;
+  of its group counts is not zero
 * a group or TUG-3 word with a reserved bit set or a field out of range (mode 3, slot of ``N`` or more, k = 3),
-  whatever the enables.
+  whatever the enables
 
 A refused write changes neither the shadow bank nor any count. Because the counts are kept for the shadow
 bank and the active copies are only ever loaded from it, the rules hold in every active copy.

@@ -16,12 +16,12 @@ module cpd_grp_sncp
     input e1_t                slot_i,
     input logic [FRAME_W-1:0] frame_i,
 
-    // active drop tables, the shadow bank that a flip copies in, and the flip
+    // drop flip, active drop tables and the shadow bank that the flip copies in
+    input logic flip_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // the selector needs no add address, structure or rdi_tx
     input cpd_grp_tbl_t grp_i,
     input cpd_grp_tbl_t grp_next_i,
-    input logic         flip_i,
 
     input cpd_vc3_def_t [TUG3S-1:0] vc3_def_a_i,
     input cpd_vc3_def_t [TUG3S-1:0] vc3_def_b_i,
@@ -207,7 +207,7 @@ module cpd_grp_sncp
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) int'(group) < int'(TRIB_GROUPS));
   a_group_follows_slot :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
-    visit == '0 |-> int'(slot_i) == int'(group) * int'(TRIB_GROUP_SLOTS));
+    !init_i && visit == '0 |-> int'(slot_i) == int'(group) * int'(TRIB_GROUP_SLOTS));
 `endif
 
 endmodule

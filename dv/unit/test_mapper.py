@@ -41,7 +41,7 @@ TM_FIELDS = [("fs", 1), ("row", 4), ("col", COL_W), ("slot", SLOT_W), ("mf", 2),
 BEAT_FIELDS = [("fs", 1), ("row", 4), ("col", COL_W), ("slot", SLOT_W), ("soh", 1), ("hptr", 1),
                ("pl", 1), ("j1", 1), ("data", 8), ("au_ais", 1), ("squelch", 1), ("renew", 1),
                ("mf_valid", 1), ("mf", 2), ("vc4_col", 9), ("vc4_row", 4), ("group", 2)]
-REQ_FIELDS = [("valid", 1), ("write", 1), ("tbl", 4), ("index", 16), ("wdata", 32)]
+REQ_FIELDS = [("valid", 1), ("write", 1), ("tbl", 5), ("index", 16), ("wdata", 32)]
 RSP_FIELDS = [("ready", 1), ("err", 1), ("rdata", 32)]
 
 
@@ -528,6 +528,9 @@ async def start(dut, seed, ppms, equip, loss_visits=32):
     dut.in_bits.value = 0
     dut.req_bits.value = 0
     dut.commit.value = 0
+    for name in ("grp_bits", "j1_len64", "grp_sel_b", "vc3_rdi_a", "vc3_rdi_b", "vc3_cnt_a_valid",
+                 "vc3_cnt_b_valid", "vc3_b3_a", "vc3_b3_b"):
+        getattr(dut, name).value = 0
     reset(bench, 3)
     return bench
 

@@ -1,29 +1,40 @@
 module cpd_mapper
   import cpd_pkg::*;
 (
-    input  logic                clk,
-    input  logic                rst_n,
-    input  cpd_cfg_mapper_t     cfg_i,
-    input  cpd_tx_time_t        tm_i,
-    input  e1_t                 trib_slot_i,
-    input  logic                trib_valid_i,
-    input  byte_t               trib_data_i,
-    input  stamp_t              trib_stamp_i,
-    output logic                add_fs_o,
-    output cpd_add_lookup_req_t add_req_o,
-    input  cpd_add_lookup_rsp_t add_rsp_i,
-    output tpos_t               pub_a_addr_o,
-    input  cpd_lo_pub_t         pub_a_i,
-    output tpos_t               pub_b_addr_o,
-    input  cpd_lo_pub_t         pub_b_i,
-    input  cpd_sncp_sel_t       sncp_sel_i,
-    input  logic                commit_i,
-    output logic                commit_busy_o,
-    input  cpd_reg_req_t        reg_req_i,
-    output cpd_reg_rsp_t        reg_rsp_o,
-    output cpd_tx_beat_t        beat_o,
-    output logic                seq_err_o,
-    output logic                slip_o
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  cpd_cfg_mapper_t                       cfg_i,
+    input  cpd_tx_time_t                          tm_i,
+    input  e1_t                                   trib_slot_i,
+    input  logic                                  trib_valid_i,
+    input  byte_t                                 trib_data_i,
+    input  stamp_t                                trib_stamp_i,
+    output logic                                  add_fs_o,
+    output cpd_add_lookup_req_t                   add_req_o,
+    input  cpd_add_lookup_rsp_t                   add_rsp_i,
+    output tpos_t                                 pub_a_addr_o,
+    input  cpd_lo_pub_t                           pub_a_i,
+    output tpos_t                                 pub_b_addr_o,
+    input  cpd_lo_pub_t                           pub_b_i,
+    input  cpd_sncp_sel_t                         sncp_sel_i,
+    input  cpd_grp_tbl_t                          grp_i,
+    input  ttb_t                                  gtb_e3_i,
+    input  ttb_t                                  gtb_ds3_i,
+    input  logic                                  j1_len64_i,
+    input  cpd_grp_sncp_t       [TRIB_GROUPS-1:0] grp_sncp_i,
+    input  cpd_vc3_def_t        [      TUG3S-1:0] vc3_def_a_i,
+    input  cpd_vc3_def_t        [      TUG3S-1:0] vc3_def_b_i,
+    input  logic                                  vc3_cnt_a_valid_i,
+    input  logic                                  vc3_cnt_b_valid_i,
+    input  cpd_vc3_cnt_t        [      TUG3S-1:0] vc3_cnt_a_i,
+    input  cpd_vc3_cnt_t        [      TUG3S-1:0] vc3_cnt_b_i,
+    input  logic                                  commit_i,
+    output logic                                  commit_busy_o,
+    input  cpd_reg_req_t                          reg_req_i,
+    output cpd_reg_rsp_t                          reg_rsp_o,
+    output cpd_tx_beat_t                          beat_o,
+    output logic                                  seq_err_o,
+    output logic                                  slip_o
 );
 
   localparam int unsigned WCNT_W = 8;
@@ -32,6 +43,17 @@ module cpd_mapper
   localparam int unsigned J2_WORDS = 4 * E1S;
   localparam int unsigned J2_ADDR_W = $clog2(J2_WORDS);
   localparam int unsigned STS_W = 9;
+  localparam int unsigned GRP_WCNT_W = 10;
+  localparam int unsigned J1_ADDR_W = 6 + TUG3_W;
+
+  // The group table flips with the add inverse bank at add_fs_o, 3 cycles after the frame start of tm_i.
+  // The group side takes it GRP_TAKE cycles after that frame start and sees the bus and the time bases
+  // delayed by as much, so a commit still reaches the first pass that begins after the frame start.
+  localparam int unsigned GRP_TAKE = 6;
+  localparam int unsigned TM_LAG = XC_IN_LAT - ADD_PATH_LAT;
+  localparam int unsigned GRP_DELAY = TM_LAG + GRP_TAKE;
+  localparam int unsigned C3_CFG_TAKE = GRP_TAKE + TRIB_GROUPS;
+  localparam int unsigned PEND_W = 6;
 
   // RAM clear after reset, four trace words per E1
   logic                 init_q;
@@ -50,12 +72,29 @@ module cpd_mapper
 
   assign init_e1 = e1_t'(init_addr_q >> 2);
 
+  // group modes, registered off the table
+  logic [TRIB_GROUPS-1:0] grp_off_q;
+  cpd_trib_mode_e [TRIB_GROUPS-1:0] grp_mode;
+
+  always_comb begin
+    for (int g = 0; g < int'(TRIB_GROUPS); g++) grp_mode[g] = grp_i.grp[g].mode;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grp_off_q <= '0;
+    end else begin
+      for (int g = 0; g < int'(TRIB_GROUPS); g++) grp_off_q[g] <= (grp_mode[g] != TRIB_E1);
+    end
+  end
+
   // ingress
   logic                ing_rd_en;
   e1_t                 ing_rd_e1;
   logic   [WCNT_W-1:0] ing_wcnt;
   stamp_t              ing_stamp;
   logic                ing_loss;
+  logic                ing_off;
   logic   [WCNT_W-1:0] ing_rd_byte;
   logic   [      15:0] ing_window;
 
@@ -72,6 +111,7 @@ module cpd_mapper
       .trib_valid_i(trib_valid_i),
       .trib_data_i (trib_data_i),
       .trib_stamp_i(trib_stamp_i),
+      .grp_off_i   (grp_off_q),
       .seq_err_o   (seq_err_o),
       .rd_en_i     (ing_rd_en),
       .rd_e1_i     (ing_rd_e1),
@@ -79,17 +119,20 @@ module cpd_mapper
       .rd_wcnt_o   (ing_wcnt),
       .rd_stamp_o  (ing_stamp),
       .rd_loss_o   (ing_loss),
+      .rd_off_o    (ing_off),
       .rd_window_o (ing_window)
   );
 
   // add VC-4 builder
-  logic                 j2_rd_en;
-  logic [J2_ADDR_W-1:0] j2_rd_addr;
-  logic [         31:0] j2_rd_data;
-  logic                 j2_fs;
-  logic                 sts_we;
-  e1_t                  sts_addr;
-  logic [    STS_W-1:0] sts_wdata;
+  logic                         j2_rd_en;
+  logic         [J2_ADDR_W-1:0] j2_rd_addr;
+  logic         [         31:0] j2_rd_data;
+  logic                         j2_fs;
+  logic                         sts_we;
+  e1_t                          sts_addr;
+  logic         [    STS_W-1:0] sts_wdata;
+  cpd_tx_beat_t                 e1_beat;
+  logic                         e1_slip;
 
   cpd_mapper_builder #(
       .WCNT_W   (WCNT_W),
@@ -115,6 +158,7 @@ module cpd_mapper
       .ing_wcnt_i   (ing_wcnt),
       .ing_stamp_i  (ing_stamp),
       .ing_loss_i   (ing_loss),
+      .ing_off_i    (ing_off),
       .ing_rd_byte_o(ing_rd_byte),
       .ing_window_i (ing_window),
       .j2_rd_en_o   (j2_rd_en),
@@ -124,30 +168,325 @@ module cpd_mapper
       .sts_we_o     (sts_we),
       .sts_addr_o   (sts_addr),
       .sts_wdata_o  (sts_wdata),
-      .beat_o       (beat_o),
-      .slip_o       (slip_o)
+      .beat_o       (e1_beat),
+      .slip_o       (e1_slip)
   );
+
+  // table take, GRP_TAKE cycles after the frame start
+  logic grp_take;
+
+  cpd_pipe #(
+      .T    (logic),
+      .DEPTH(GRP_TAKE)
+  ) u_take_pipe (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (tm_i.pos.fs),
+      .q_o  (grp_take)
+  );
+
+  // bus and time bases for the group side
+  typedef struct packed {
+    e1_t    slot;
+    logic   valid;
+    byte_t  data;
+    stamp_t stamp;
+    ttb_t   gtb_e3;
+    ttb_t   gtb_ds3;
+  } grp_bus_t;
+
+  grp_bus_t grp_bus_in;
+  grp_bus_t grp_bus;
+
+  assign grp_bus_in = '{
+          slot: trib_slot_i,
+          valid: trib_valid_i,
+          data: trib_data_i,
+          stamp: trib_stamp_i,
+          gtb_e3: gtb_e3_i,
+          gtb_ds3: gtb_ds3_i
+      };
+
+  cpd_pipe #(
+      .T    (grp_bus_t),
+      .DEPTH(GRP_DELAY)
+  ) u_grp_bus_pipe (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (grp_bus_in),
+      .q_o  (grp_bus)
+  );
+
+  // group ingress engine
+  logic                            grp_rd_en;
+  logic           [    TUG3_W-1:0] grp_rd_group;
+  logic           [GRP_WCNT_W-1:0] grp_rd_byte;
+  logic           [GRP_WCNT_W-1:0] grp_wcnt;
+  stamp_t                          grp_stamp;
+  logic                            grp_loss;
+  cpd_trib_mode_e                  grp_rd_mode;
+  logic           [          15:0] grp_window;
+
+  cpd_mapper_group #(
+      .WCNT_W(GRP_WCNT_W)
+  ) u_group (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .loss_rotations_i(cfg_i.loss_visits),
+      .mode_i          (grp_mode),
+      .commit_i        (grp_take),
+      .trib_slot_i     (grp_bus.slot),
+      .trib_valid_i    (grp_bus.valid),
+      .trib_data_i     (grp_bus.data),
+      .trib_stamp_i    (grp_bus.stamp),
+      .rd_en_i         (grp_rd_en),
+      .rd_group_i      (grp_rd_group),
+      .rd_byte_i       (grp_rd_byte),
+      .rd_wcnt_o       (grp_wcnt),
+      .rd_stamp_o      (grp_stamp),
+      .rd_loss_o       (grp_loss),
+      .rd_mode_o       (grp_rd_mode),
+      .rd_window_o     (grp_window)
+  );
+
+  // frame scan of the group table, one group per cycle from the take
+  typedef logic [TUG3_W-1:0] group_t;
+
+  logic                        scan_q;
+  group_t                      scan_group_q;
+  cpd_grp_entry_t              scan_entry;
+  cpd_grp_addr_t               scan_src;
+  tug3_t                       scan_add_t;
+  tug3_t                       scan_src_t;
+  logic                        scan_sel_b;
+  logic                        scan_eq;
+  logic                        scan_src_ok;
+  logic                        scan_clear;
+  logic           [PEND_W-1:0] scan_new;
+  logic           [PEND_W-1:0] scan_pend;
+  logic           [       3:0] scan_rei;
+  logic                        scan_rdi;
+  logic                        scan_last;
+
+  assign scan_last = (scan_group_q == TUG3_W'(TRIB_GROUPS - 1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_q       <= 1'b0;
+      scan_group_q <= '0;
+    end else if (grp_take) begin
+      scan_q       <= 1'b1;
+      scan_group_q <= '0;
+    end else if (scan_q) begin
+      scan_q       <= !scan_last;
+      scan_group_q <= scan_last ? '0 : scan_group_q + 1'b1;
+    end
+  end
+
+  // selections and B3 error sums as they stand at the frame start
+  logic [TRIB_GROUPS-1:0]                        sel_b_fs_q;
+  logic [            1:0][TUG3S-1:0][PEND_W-1:0] b3_sum_q;
+  logic [            1:0][TUG3S-1:0][PEND_W-1:0] b3_fs_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sel_b_fs_q <= '0;
+      b3_sum_q   <= '0;
+      b3_fs_q    <= '0;
+    end else begin
+      for (int t = 0; t < int'(TUG3S); t++) begin
+        if (vc3_cnt_a_valid_i) b3_sum_q[0][t] <= b3_sum_q[0][t] + PEND_W'(vc3_cnt_a_i[t].b3_err);
+        if (vc3_cnt_b_valid_i) b3_sum_q[1][t] <= b3_sum_q[1][t] + PEND_W'(vc3_cnt_b_i[t].b3_err);
+      end
+      if (tm_i.pos.fs) begin
+        b3_fs_q <= b3_sum_q;
+        for (int g = 0; g < int'(TRIB_GROUPS); g++) sel_b_fs_q[g] <= grp_sncp_i[g].sel_b;
+      end
+    end
+  end
+
+  // G1 state of each group, from the previous frame
+  typedef struct packed {
+    logic              eq;
+    tug3_t             add_t;
+    cpd_trib_mode_e    mode;
+    logic              src_ok;
+    logic              src_b;
+    tug3_t             src_t;
+    logic [PEND_W-1:0] seen;
+    logic [PEND_W-1:0] pend;
+  } g1_state_t;
+
+  g1_state_t [TRIB_GROUPS-1:0] g1_q;
+  g1_state_t                   g1_old;
+
+  assign scan_entry = grp_i.grp[scan_group_q];
+  assign scan_sel_b = sel_b_fs_q[scan_group_q];
+  assign scan_src = scan_sel_b ? scan_entry.b : scan_entry.a;
+  assign scan_add_t = tug3_index(scan_entry.add.slot, scan_entry.add.k);
+  assign scan_src_t = tug3_index(scan_src.slot, scan_src.k);
+  assign scan_eq     = scan_entry.add.en && (scan_entry.mode != TRIB_E1) &&
+      (grp_i.tug3[scan_add_t].add == TUG3_TU3);
+  assign scan_src_ok = scan_eq && scan_src.en;
+  assign g1_old = g1_q[scan_group_q];
+  assign scan_new = b3_fs_q[scan_sel_b][scan_src_t];
+
+  // a new source or a newly equipped TU-3 starts from a clear count, so a switch never shows as errors
+  assign scan_clear = !g1_old.eq || (g1_old.add_t != scan_add_t) || (g1_old.mode != scan_entry.mode) ||
+      !g1_old.src_ok || (g1_old.src_b != scan_sel_b) || (g1_old.src_t != scan_src_t);
+  assign scan_pend = (scan_clear || !scan_src_ok) ? '0 : g1_old.pend + (scan_new - g1_old.seen);
+  assign scan_rei = (scan_pend > PEND_W'(8)) ? 4'd8 : 4'(scan_pend);
+  assign scan_rdi  = scan_src_ok && (scan_sel_b ? vc3_def_b_i[scan_src_t].rdi_tx :
+                                                  vc3_def_a_i[scan_src_t].rdi_tx);
+
+  // C-3 builder configuration and G1 fields per add TUG-3
+  logic             [TUG3S-1:0]      c3_valid_q;
+  group_t           [TUG3S-1:0]      c3_group_q;
+  cpd_trib_mode_e   [TUG3S-1:0]      c3_mode_q;
+  logic             [TUG3S-1:0][3:0] c3_rei_q;
+  logic             [TUG3S-1:0]      c3_rdi_q;
+  cpd_tug3_struct_e [TUG3S-1:0]      c3_struct;
+
+  always_comb begin
+    for (int t = 0; t < int'(TUG3S); t++) c3_struct[t] = grp_i.tug3[t].add;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      g1_q       <= '0;
+      c3_valid_q <= '0;
+      c3_group_q <= '0;
+      c3_mode_q  <= {TUG3S{TRIB_E1}};
+      c3_rei_q   <= '0;
+      c3_rdi_q   <= '0;
+    end else if (scan_q) begin
+      if (scan_group_q == '0) c3_valid_q <= '0;
+      if (scan_entry.add.en) begin
+        c3_valid_q[scan_add_t] <= 1'b1;
+        c3_group_q[scan_add_t] <= scan_group_q;
+        c3_mode_q[scan_add_t]  <= scan_entry.mode;
+        c3_rei_q[scan_add_t]   <= scan_rei;
+        c3_rdi_q[scan_add_t]   <= scan_rdi;
+      end
+      g1_q[scan_group_q] <= '{
+          eq: scan_eq,
+          add_t: scan_add_t,
+          mode: scan_entry.mode,
+          src_ok: scan_src_ok,
+          src_b: scan_sel_b,
+          src_t: scan_src_t,
+          seen: scan_new,
+          pend: scan_pend - PEND_W'(scan_rei)
+      };
+    end
+  end
+
+  // C-3 builder
+  logic                      j1_rd_en;
+  logic         [TUG3_W-1:0] j1_rd_group;
+  logic         [       5:0] j1_rd_pos;
+  byte_t                     j1_rd_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // only the data of a C-3 beat is taken, the rest equals the E1 beat
+  cpd_tx_beat_t              c3_beat;
+  tug3_t                     c3_tug3;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                      c3_tu3;
+  logic                      c3_slip;
+  logic                      c3_sts_valid;
+  logic         [TUG3_W-1:0] c3_sts_group;
+  logic                      c3_sts_loss;
+  logic         [       7:0] c3_sts_slips;
+
+  cpd_mapper_c3 #(
+      .WCNT_W  (GRP_WCNT_W),
+      .CFG_TAKE(C3_CFG_TAKE)
+  ) u_c3 (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .tm_i          (tm_i),
+      .gtb_e3_i      (grp_bus.gtb_e3),
+      .gtb_ds3_i     (grp_bus.gtb_ds3),
+      .tug3_struct_i (c3_struct),
+      .add_valid_i   (c3_valid_q),
+      .add_group_i   (c3_group_q),
+      .add_mode_i    (c3_mode_q),
+      .j1_len64_i    (j1_len64_i),
+      .g1_rei_i      (c3_rei_q),
+      .g1_rdi_i      (c3_rdi_q),
+      .grp_rd_en_o   (grp_rd_en),
+      .grp_rd_group_o(grp_rd_group),
+      .grp_rd_byte_o (grp_rd_byte),
+      .grp_wcnt_i    (grp_wcnt),
+      .grp_stamp_i   (grp_stamp),
+      .grp_loss_i    (grp_loss),
+      .grp_mode_i    (grp_rd_mode),
+      .grp_window_i  (grp_window),
+      .j1_rd_en_o    (j1_rd_en),
+      .j1_rd_group_o (j1_rd_group),
+      .j1_rd_pos_o   (j1_rd_pos),
+      .j1_rd_data_i  (j1_rd_data),
+      .beat_o        (c3_beat),
+      .tu3_o         (c3_tu3),
+      .tug3_o        (c3_tug3),
+      .slip_o        (c3_slip),
+      .sts_valid_o   (c3_sts_valid),
+      .sts_group_o   (c3_sts_group),
+      .sts_loss_o    (c3_sts_loss),
+      .sts_slips_o   (c3_sts_slips)
+  );
+
+  // TUG-3 multiplexer
+  always_comb begin
+    beat_o = e1_beat;
+    if (c3_tu3) beat_o.data = c3_beat.data;
+  end
+
+  // slips of both builders, a pulse that meets another is sent in a later cycle
+  logic [1:0] slip_owed_q;
+  logic [2:0] slip_count;
+
+  assign slip_count = 3'(e1_slip) + 3'(c3_slip) + 3'(slip_owed_q);
+  assign slip_o     = (slip_count != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slip_owed_q <= '0;
+    end else if (slip_count > 3'd1) begin
+      slip_owed_q <= (slip_count > 3'd3) ? 2'd3 : 2'(slip_count - 3'd1);
+    end else begin
+      slip_owed_q <= '0;
+    end
+  end
 
   // host tables
   cpd_mapper_tables #(
       .J2_ADDR_W(J2_ADDR_W),
-      .STS_W    (STS_W)
+      .STS_W    (STS_W),
+      .J1_ADDR_W(J1_ADDR_W)
   ) u_tables (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .init_i       (init_q),
-      .init_addr_i  (init_addr_q),
-      .commit_i     (commit_i),
-      .commit_busy_o(commit_busy_o),
-      .reg_req_i    (reg_req_i),
-      .reg_rsp_o    (reg_rsp_o),
-      .j2_rd_en_i   (j2_rd_en),
-      .j2_rd_addr_i (j2_rd_addr),
-      .j2_rd_data_o (j2_rd_data),
-      .j2_fs_i      (j2_fs),
-      .sts_we_i     (sts_we),
-      .sts_addr_i   (sts_addr),
-      .sts_wdata_i  (sts_wdata)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .init_i         (init_q),
+      .init_addr_i    (init_addr_q),
+      .commit_i       (commit_i),
+      .commit_busy_o  (commit_busy_o),
+      .reg_req_i      (reg_req_i),
+      .reg_rsp_o      (reg_rsp_o),
+      .j2_rd_en_i     (j2_rd_en),
+      .j2_rd_addr_i   (j2_rd_addr),
+      .j2_rd_data_o   (j2_rd_data),
+      .j2_fs_i        (j2_fs),
+      .sts_we_i       (sts_we),
+      .sts_addr_i     (sts_addr),
+      .sts_wdata_i    (sts_wdata),
+      .j1_rd_en_i     (j1_rd_en),
+      .j1_rd_addr_i   ({j1_rd_group, j1_rd_pos}),
+      .j1_rd_data_o   (j1_rd_data),
+      .grp_off_i      (grp_off_q),
+      .grp_sts_we_i   (c3_sts_valid),
+      .grp_sts_group_i(c3_sts_group),
+      .grp_sts_wdata_i({c3_sts_slips, c3_sts_loss})
   );
 
 `ifndef SYNTHESIS
@@ -178,6 +517,12 @@ module cpd_mapper
 
   a_pl_not_overhead :
   assert property (@(posedge clk) disable iff (!rst_n) !(beat_o.pl && (beat_o.soh || beat_o.hptr)));
+
+  a_tug3_beats_agree :
+  assert property (@(posedge clk) disable iff (!rst_n) c3_tu3 |-> (c3_beat.pos == e1_beat.pos));
+
+  a_scan_ends_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) grp_take |-> !scan_q);
 
   a_outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

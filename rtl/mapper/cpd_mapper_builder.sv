@@ -24,6 +24,7 @@ module cpd_mapper_builder
     input  logic                [   WCNT_W-1:0] ing_wcnt_i,
     input  stamp_t                              ing_stamp_i,
     input  logic                                ing_loss_i,
+    input  logic                                ing_off_i,
     output logic                [   WCNT_W-1:0] ing_rd_byte_o,
     input  logic                [         15:0] ing_window_i,
     output logic                                j2_rd_en_o,
@@ -227,6 +228,7 @@ module cpd_mapper_builder
   logic                        s7_over;
   logic          [ WCNT_W-1:0] s7_wcnt;
   logic                        s7_loss;
+  logic                        s7_off;
   logic          [       15:0] s7_window;
   byte_t                       s7_j2;
   logic                        s7_sel_b;
@@ -245,6 +247,7 @@ module cpd_mapper_builder
       s7_over      <= 1'b0;
       s7_wcnt      <= '0;
       s7_loss      <= 1'b0;
+      s7_off       <= 1'b0;
       s7_window    <= '0;
       s7_j2        <= '0;
       s7_sel_b     <= 1'b0;
@@ -263,6 +266,7 @@ module cpd_mapper_builder
       s7_over     <= s6_lag[WCNT_W-1];
       s7_wcnt     <= ing_wcnt_i;
       s7_loss     <= ing_loss_i;
+      s7_off      <= ing_off_i;
       s7_window   <= ing_window_i;
       s7_j2       <= s6_j2;
       s7_sel_b    <= s6_sel_b;
@@ -327,6 +331,7 @@ module cpd_mapper_builder
   e1_t                        s8_e1;
   logic                       s8_new_path;
   logic                       s8_loss;
+  logic                       s8_off;
   logic                       s8_ais;
   logic                       s8_recentre;
   logic                       s8_slip;
@@ -347,6 +352,7 @@ module cpd_mapper_builder
       s8_e1        <= '0;
       s8_new_path  <= 1'b0;
       s8_loss      <= 1'b0;
+      s8_off       <= 1'b0;
       s8_ais       <= 1'b0;
       s8_recentre  <= 1'b0;
       s8_slip      <= 1'b0;
@@ -365,6 +371,7 @@ module cpd_mapper_builder
       s8_e1        <= s7_e1;
       s8_new_path  <= s7_new_path;
       s8_loss      <= s7_loss;
+      s8_off       <= s7_off;
       s8_ais       <= s7_ais;
       s8_recentre  <= s7_recentre;
       s8_slip      <= s7_slip;
@@ -446,6 +453,11 @@ module cpd_mapper_builder
           s8_next.rei_sel_b = s8_sel_b;
           s8_next.rei_pos = s8_sel_pos;
           s8_data = {s8_st.bip, s8_rei, s8_pub.rfi, V5_LABEL_ASYNC, s8_pub.rdi};
+          // an E1 of a group in E3 or DS3 mode reports nothing, and its next V5 reloads the count
+          if (s8_off) begin
+            s8_data         = {s8_st.bip, 2'b00, V5_LABEL_ASYNC, 1'b0};
+            s8_next.rei_pos = '1;
+          end
           s8_next.ais = s8_loss;
           if (s8_loss || s8_recentre) begin
             s8_next.c1 = 1'b1;
@@ -528,7 +540,7 @@ module cpd_mapper_builder
       s9_we                 <= s8.tu;
       s9_tpos               <= s8.tpos;
       s9_st                 <= s8_next;
-      s9_sts_we             <= s8_eq && (s8_kind == MAP_V5);
+      s9_sts_we             <= s8_eq && (s8_kind == MAP_V5) && !s8_off;
       s9_e1                 <= s8_e1;
       s9_sts                <= {s8_next.slips, s8_loss};
       slip_o                <= s8_slip;

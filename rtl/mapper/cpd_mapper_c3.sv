@@ -2,9 +2,10 @@ module cpd_mapper_c3
   import cpd_pkg::*;
 #(
     parameter int unsigned WCNT_W = 10,
-    parameter int unsigned WORDS  = 16,
-    parameter int unsigned RD_W   = WCNT_W + 3,
-    parameter int unsigned SLIP_W = 8
+    parameter int unsigned WORDS = 16,
+    parameter int unsigned RD_W = WCNT_W + 3,
+    parameter int unsigned SLIP_W = 8,
+    parameter int unsigned CFG_TAKE = 0
 ) (
     input  logic                                      clk,
     input  logic                                      rst_n,
@@ -228,7 +229,19 @@ module cpd_mapper_c3
     end
   end
 
-  // configuration of the frame, taken at its start
+  // configuration of the frame, taken CFG_TAKE cycles after its start
+  logic cfg_take;
+
+  cpd_pipe #(
+      .T    (logic),
+      .DEPTH(CFG_TAKE)
+  ) u_take_pipe (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (s1.pos.fs),
+      .q_o  (cfg_take)
+  );
+
   cpd_tug3_struct_e [TUG3S-1:0] cfg_struct_q;
   logic             [TUG3S-1:0] cfg_valid_q;
   group_t           [TUG3S-1:0] cfg_group_q;
@@ -242,7 +255,7 @@ module cpd_mapper_c3
       cfg_group_q  <= '0;
       cfg_mode_q   <= {TUG3S{TRIB_E1}};
       cfg_len64_q  <= 1'b0;
-    end else if (s1.pos.fs) begin
+    end else if (cfg_take) begin
       cfg_struct_q <= tug3_struct_i;
       cfg_valid_q  <= add_valid_i;
       cfg_group_q  <= add_group_i;
@@ -592,6 +605,9 @@ module cpd_mapper_c3
   initial begin
     assert (MAP_LAT >= BUILD_STAGES)
     else $fatal(1, "MAP_LAT is shorter than the C-3 builder pipeline");
+    // the first TUG-3 byte of a frame reaches stage 2 12N cycles after the frame start
+    assert (CFG_TAKE <= 12 * N)
+    else $fatal(1, "CFG_TAKE is later than the first TUG-3 byte");
   end
 
   // the read pointer that addressed the store is still the one in the state when the byte is built

@@ -7,23 +7,25 @@ module cpd_mapper_ingress
     parameter int unsigned BREAK_HOLD = 3,
     parameter int unsigned FRESH_BYTES = 16
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  cpd_cfg_mapper_t              cfg_i,
-    input  logic                         init_i,
-    input  e1_t                          init_addr_i,
-    input  e1_t                          trib_slot_i,
-    input  logic                         trib_valid_i,
-    input  byte_t                        trib_data_i,
-    input  stamp_t                       trib_stamp_i,
-    output logic                         seq_err_o,
-    input  logic                         rd_en_i,
-    input  e1_t                          rd_e1_i,
-    input  logic            [WCNT_W-1:0] rd_byte_i,
-    output logic            [WCNT_W-1:0] rd_wcnt_o,
-    output stamp_t                       rd_stamp_o,
-    output logic                         rd_loss_o,
-    output logic            [      15:0] rd_window_o
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  cpd_cfg_mapper_t                   cfg_i,
+    input  logic                              init_i,
+    input  e1_t                               init_addr_i,
+    input  e1_t                               trib_slot_i,
+    input  logic                              trib_valid_i,
+    input  byte_t                             trib_data_i,
+    input  stamp_t                            trib_stamp_i,
+    input  logic            [TRIB_GROUPS-1:0] grp_off_i,
+    output logic                              seq_err_o,
+    input  logic                              rd_en_i,
+    input  e1_t                               rd_e1_i,
+    input  logic            [     WCNT_W-1:0] rd_byte_i,
+    output logic            [     WCNT_W-1:0] rd_wcnt_o,
+    output stamp_t                            rd_stamp_o,
+    output logic                              rd_loss_o,
+    output logic                              rd_off_o,
+    output logic            [           15:0] rd_window_o
 );
 
   localparam int unsigned WORD_BYTES = WORD_W / 8;
@@ -46,6 +48,7 @@ module cpd_mapper_ingress
     logic [WCNT_W-1:0] wcnt;
     stamp_t            stamp;
     logic              loss;
+    logic              off;
     logic [PART_W-1:0] part;
   } ing_pub_t;
 
@@ -91,6 +94,16 @@ module cpd_mapper_ingress
     end
   end
 
+  // group of a slot, by comparison with the group boundaries
+  function automatic logic [TUG3_W-1:0] slot_group(e1_t slot);
+    logic [TUG3_W-1:0] group;
+    group = '0;
+    for (int g = 1; g < int'(TRIB_GROUPS); g++) begin
+      if (int'(slot) >= g * int'(TRIB_GROUP_SLOTS)) group = TUG3_W'(g);
+    end
+    return group;
+  endfunction
+
   // visit pipeline, state read in v1 and written back with the store word in v2
   logic   v1_q;
   e1_t    v1_e1_q;
@@ -116,6 +129,7 @@ module cpd_mapper_ingress
 
   logic   v2_q;
   e1_t    v2_e1_q;
+  logic   v2_off_q;
   logic   v2_byte_q;
   byte_t  v2_data_q;
   stamp_t v2_stamp_q;
@@ -124,13 +138,15 @@ module cpd_mapper_ingress
     if (!rst_n) begin
       v2_q       <= 1'b0;
       v2_e1_q    <= '0;
+      v2_off_q   <= 1'b0;
       v2_byte_q  <= 1'b0;
       v2_data_q  <= '0;
       v2_stamp_q <= '0;
     end else begin
       v2_q       <= v1_q && !init_i;
       v2_e1_q    <= v1_e1_q;
-      v2_byte_q  <= v1_byte_q;
+      v2_off_q   <= grp_off_i[slot_group(v1_e1_q)];
+      v2_byte_q  <= v1_byte_q && !grp_off_i[slot_group(v1_e1_q)];
       v2_data_q  <= v1_data_q;
       v2_stamp_q <= v1_stamp_q;
     end
@@ -172,6 +188,11 @@ module cpd_mapper_ingress
         state_new.fresh = '0;
       end
     end
+    // a visit of a group in E3 or DS3 mode carries no E1 byte, and the E1 restarts lost afterwards
+    if (v2_off_q) begin
+      state_new.loss  = 1'b1;
+      state_new.fresh = '0;
+    end
   end
 
   // an E1 starts lost after reset, so nothing left in its store from before the reset is sent
@@ -200,6 +221,7 @@ module cpd_mapper_ingress
   assign pub_new.wcnt  = state_new.wcnt;
   assign pub_new.stamp = state_new.stamp;
   assign pub_new.loss  = state_new.loss;
+  assign pub_new.off   = v2_off_q;
   assign pub_new.part  = state_new.part;
 
   assign state_we      = init_i || v2_q;
@@ -306,6 +328,7 @@ module cpd_mapper_ingress
   assign rd_wcnt_o  = pub_read.wcnt;
   assign rd_stamp_o = pub_read.stamp;
   assign rd_loss_o  = pub_read.loss;
+  assign rd_off_o   = pub_read.off;
 
   // two bytes from the read pointer, out of the two stored words and the unfinished one
   logic [WCNT_W-1:0] first_byte;

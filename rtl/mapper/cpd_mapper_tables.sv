@@ -2,30 +2,40 @@ module cpd_mapper_tables
   import cpd_pkg::*;
 #(
     parameter int unsigned J2_ADDR_W = $clog2(4 * E1S),
-    parameter int unsigned STS_W = 9
+    parameter int unsigned STS_W = 9,
+    parameter int unsigned J1_ADDR_W = 6 + TUG3_W
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         init_i,
-    input  logic         [J2_ADDR_W-1:0] init_addr_i,
-    input  logic                         commit_i,
-    output logic                         commit_busy_o,
-    input  cpd_reg_req_t                 reg_req_i,
-    output cpd_reg_rsp_t                 reg_rsp_o,
-    input  logic                         j2_rd_en_i,
-    input  logic         [J2_ADDR_W-1:0] j2_rd_addr_i,
-    output logic         [         31:0] j2_rd_data_o,
-    input  logic                         j2_fs_i,
-    input  logic                         sts_we_i,
-    input  e1_t                          sts_addr_i,
-    input  logic         [    STS_W-1:0] sts_wdata_i
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           init_i,
+    input  logic         [  J2_ADDR_W-1:0] init_addr_i,
+    input  logic                           commit_i,
+    output logic                           commit_busy_o,
+    input  cpd_reg_req_t                   reg_req_i,
+    output cpd_reg_rsp_t                   reg_rsp_o,
+    input  logic                           j2_rd_en_i,
+    input  logic         [  J2_ADDR_W-1:0] j2_rd_addr_i,
+    output logic         [           31:0] j2_rd_data_o,
+    input  logic                           j2_fs_i,
+    input  logic                           sts_we_i,
+    input  e1_t                            sts_addr_i,
+    input  logic         [      STS_W-1:0] sts_wdata_i,
+    input  logic                           j1_rd_en_i,
+    input  logic         [  J1_ADDR_W-1:0] j1_rd_addr_i,
+    output byte_t                          j1_rd_data_o,
+    input  logic         [TRIB_GROUPS-1:0] grp_off_i,
+    input  logic                           grp_sts_we_i,
+    input  logic         [     TUG3_W-1:0] grp_sts_group_i,
+    input  logic         [      STS_W-1:0] grp_sts_wdata_i
 );
 
   localparam int unsigned J2_WORDS = 4 * E1S;
+  localparam int unsigned J1_WORDS = 64 * TRIB_GROUPS;
 
   typedef enum logic [1:0] {
     SRC_NONE,
     SRC_J2,
+    SRC_J1,
     SRC_STS
   } rsp_src_e;
 
@@ -42,7 +52,7 @@ module cpd_mapper_tables
 
   assign busy          = flip_pend_q || copy_q || copy_wr_q;
   assign flip          = j2_fs_i && flip_pend_q && !copy_q && !copy_wr_q && !init_i;
-  assign copy_issue    = copy_q && !j2_rd_en_i;
+  assign copy_issue    = copy_q && !j2_rd_en_i && !j1_rd_en_i;
 
   assign commit_busy_o = commit_i || busy;
 
@@ -73,6 +83,7 @@ module cpd_mapper_tables
   // host access, answered one cycle after it is taken
   logic     host_go;
   logic     host_j2;
+  logic     host_j1;
   logic     host_sts;
   logic     host_err;
   logic     ack_q;
@@ -82,7 +93,8 @@ module cpd_mapper_tables
   assign host_go = reg_req_i.valid && !ack_q && !busy && !commit_i && !init_i;
   assign host_j2 = (reg_req_i.tbl == TBL_J2_TX) && (int'(reg_req_i.index) < int'(J2_WORDS));
   assign host_sts = (reg_req_i.tbl == TBL_MAPPER) && (int'(reg_req_i.index) < int'(E1S)) && !reg_req_i.write;
-  assign host_err = !host_j2 && !host_sts;
+  assign host_j1 = (reg_req_i.tbl == TBL_VC3_J1_TX) && (int'(reg_req_i.index) < int'(J1_WORDS));
+  assign host_err = !host_j2 && !host_j1 && !host_sts;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -97,6 +109,8 @@ module cpd_mapper_tables
           src_q <= SRC_NONE;
         end else if (host_j2) begin
           src_q <= SRC_J2;
+        end else if (host_j1) begin
+          src_q <= SRC_J1;
         end else begin
           src_q <= SRC_STS;
         end
@@ -163,6 +177,63 @@ module cpd_mapper_tables
 
   assign j2_rd_data_o = bank_rdata[read_bank_q];
 
+  // VC-3 trace banks, flipped and copied back with the J2 banks
+  logic                  j1_en      [2];
+  logic                  j1_we      [2];
+  logic  [J1_ADDR_W-1:0] j1_addr    [2];
+  byte_t                 j1_wdata   [2];
+  byte_t                 j1_rdata   [2];
+  logic                  init_j1;
+  logic                  copy_j1;
+  logic                  copy_wr_j1;
+
+  assign init_j1    = init_i && (int'(init_addr_i) < int'(J1_WORDS));
+  assign copy_j1    = copy_issue && (int'(copy_addr_q) < int'(J1_WORDS));
+  assign copy_wr_j1 = copy_wr_q && (int'(copy_wr_addr_q) < int'(J1_WORDS));
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      j1_en[b]    = 1'b0;
+      j1_we[b]    = 1'b0;
+      j1_addr[b]  = '0;
+      j1_wdata[b] = '0;
+      if (init_i) begin
+        j1_en[b]   = init_j1;
+        j1_we[b]   = init_j1;
+        j1_addr[b] = J1_ADDR_W'(init_addr_i);
+      end else if (logic'(b) == active_q) begin
+        j1_en[b]   = j1_rd_en_i || copy_j1;
+        j1_addr[b] = j1_rd_en_i ? j1_rd_addr_i : J1_ADDR_W'(copy_addr_q);
+      end else if (copy_wr_q) begin
+        j1_en[b]    = copy_wr_j1;
+        j1_we[b]    = copy_wr_j1;
+        j1_addr[b]  = J1_ADDR_W'(copy_wr_addr_q);
+        j1_wdata[b] = j1_rdata[active_q];
+      end else begin
+        j1_en[b]    = host_go && host_j1;
+        j1_we[b]    = reg_req_i.write;
+        j1_addr[b]  = J1_ADDR_W'(reg_req_i.index);
+        j1_wdata[b] = reg_req_i.wdata[7:0];
+      end
+    end
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_j1_bank
+    cpd_ram_1rw #(
+        .WIDTH(8),
+        .DEPTH(J1_WORDS)
+    ) u_j1_ram (
+        .clk    (clk),
+        .en_i   (j1_en[b]),
+        .we_i   (j1_we[b]),
+        .addr_i (j1_addr[b]),
+        .wdata_i(j1_wdata[b]),
+        .rdata_o(j1_rdata[b])
+    );
+  end
+
+  assign j1_rd_data_o = j1_rdata[read_bank_q];
+
   // per-E1 status, written by the builder once per multiframe
   logic             sts_we;
   e1_t              sts_waddr;
@@ -200,10 +271,42 @@ module cpd_mapper_tables
     end
   end
 
+  // status of the groups in E3 or DS3 mode, shown at entry 21g in place of the E1 entry
+  logic [TRIB_GROUPS-1:0][STS_W-1:0] grp_sts_q;
+  logic                              grp_hit;
+  logic [      STS_W-1:0]            grp_hit_sts;
+  logic                              grp_read_q;
+  logic [      STS_W-1:0]            grp_read_sts_q;
+
+  always_comb begin
+    grp_hit     = 1'b0;
+    grp_hit_sts = '0;
+    for (int g = 0; g < int'(TRIB_GROUPS); g++) begin
+      if (grp_off_i[g] && (int'(reg_req_i.index) == g * int'(TRIB_GROUP_SLOTS))) begin
+        grp_hit     = 1'b1;
+        grp_hit_sts = grp_sts_q[g];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grp_sts_q      <= '0;
+      grp_read_q     <= 1'b0;
+      grp_read_sts_q <= '0;
+    end else begin
+      if (grp_sts_we_i) grp_sts_q[grp_sts_group_i] <= grp_sts_wdata_i;
+      if (sts_re) begin
+        grp_read_q     <= grp_hit;
+        grp_read_sts_q <= grp_hit_sts;
+      end
+    end
+  end
+
   // response
   logic [STS_W-1:0] sts_read;
 
-  assign sts_read = sts_hit_q ? sts_wdata_q : sts_rdata;
+  assign sts_read = grp_read_q ? grp_read_sts_q : sts_hit_q ? sts_wdata_q : sts_rdata;
 
   always_comb begin
     reg_rsp_o       = '0;
@@ -211,6 +314,7 @@ module cpd_mapper_tables
     reg_rsp_o.err   = err_q;
     case (src_q)
       SRC_J2:  reg_rsp_o.rdata = bank_rdata[!active_q];
+      SRC_J1:  reg_rsp_o.rdata = REG_DATA_W'(j1_rdata[!active_q]);
       SRC_STS: reg_rsp_o.rdata = REG_DATA_W'({sts_read[STS_W-1:1], 7'b0000000, sts_read[0]});
       default: reg_rsp_o.rdata = '0;
     endcase
@@ -229,6 +333,12 @@ module cpd_mapper_tables
   // the builder and the copy-back never share a bank cycle, and the host never touches the active bank
   a_active_read_only :
   assert property (@(posedge clk) disable iff (!rst_n) !init_i |-> !bank_we[active_q]);
+
+  a_j1_active_read_only :
+  assert property (@(posedge clk) disable iff (!rst_n) !init_i |-> !j1_we[active_q]);
+
+  a_group_status_range :
+  assert property (@(posedge clk) disable iff (!rst_n) grp_sts_we_i |-> (int'(grp_sts_group_i) < int'(TRIB_GROUPS)));
 
   a_copy_ends :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(copy_q) |-> ##[1:J2_WORDS*4] !copy_q);

@@ -12,7 +12,8 @@ from cocotb.triggers import FallingEdge
 
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
 
-from model.sdh import bip2  # noqa: E402
+from model.sdh import bip2, bip8  # noqa: E402
+from model.vc3 import MAPPINGS, TUG3_COLS, Tu3Receiver  # noqa: E402
 
 N = int(os.environ.get("CPD_N", "1"))
 
@@ -35,6 +36,7 @@ TU_PTR = 105
 TBL_J2_TX = 2
 TBL_MAPPER = 11
 TBL_BAD = 5
+TBL_VC3_J1_TX = 16
 
 TM_FIELDS = [("fs", 1), ("row", 4), ("col", COL_W), ("slot", SLOT_W), ("mf", 2), ("frame", 16),
              ("sec", 1), ("ttb", 16), ("ttb_tick", 1), ("trib_slot", E1_W)]
@@ -115,6 +117,46 @@ class E1Source:
         return int(self.phase + 8 * n * self.period) & 0xFFFF
 
 
+# group time bases, sixteenths of the tributary's own UI per cycle, zero in the first cycle after reset
+GTB_MOD = 405
+GTB_STEP = {"E3": 11456 // N, "DS3": 14912 // N}
+GTB_RELEASE = 3
+GROUP_SLOTS = 21
+GROUP_MODE = {"E1": 0, "E3": 1, "DS3": 2}
+
+
+def gtb_at(kind, cycle):
+    return max(0, cycle - GTB_RELEASE) * GTB_STEP[kind] / GTB_MOD
+
+
+class GroupSource:
+    """E3 or DS3 on its own clock, offered one byte per visit of its group once the byte's last bit is in."""
+
+    def __init__(self, kind, ppm, phase, seed):
+        self.kind = kind
+        self.period = 16.0 / (1.0 + ppm * 1e-6)
+        self.phase = phase
+        self.rng = random.Random(seed)
+        self.next = 0
+        self.data = []
+        self.stopped = False
+        self.offered = []
+
+    def byte(self, n):
+        while len(self.data) <= n:
+            self.data.append(self.rng.randrange(256))
+        return self.data[n]
+
+    def ready(self, now):
+        return now >= self.phase + 8 * (self.next + 1) * self.period
+
+    def stamp(self, n):
+        return int(self.phase + 8 * n * self.period) & 0xFFFF
+
+    def bits(self, count):
+        return byte_bits([self.byte(n) for n in range(-(-count // 8))])[:count]
+
+
 class Bench:
     def __init__(self, dut, seed, ppms, equip, loss_visits=32):
         self.dut = dut
@@ -151,6 +193,8 @@ class Bench:
         self.busy_cycles = []
         self.commit_at = set()
         self.events = {}
+        self.groups = {}
+        self.gtb_errors = []
 
     def at(self, cycle, action):
         self.events.setdefault(cycle, []).append(action)
@@ -196,6 +240,8 @@ class Bench:
         if self.in_reset or self.init_left:
             self.last_slot = None
             self.init_left = max(0, self.init_left - 1)
+        if slot // GROUP_SLOTS in self.groups and not (broken or held):
+            return self.group_visit(self.groups[slot // GROUP_SLOTS], slot, cycle)
         src = self.sources[slot]
         now = cycle * STEP / 1215.0
         if broken or held:
@@ -212,6 +258,14 @@ class Bench:
                 self.accepted[slot].append((n, cycle))
             return pack_ing(slot, 1, src.byte(n), src.stamp(n))
         return pack_ing(slot, 0, 0, 0)
+
+    def group_visit(self, src, slot, cycle):
+        if src.stopped or not src.ready(gtb_at(src.kind, cycle)):
+            return pack_ing(slot, 0, 0, 0)
+        n = src.next
+        src.next += 1
+        src.offered.append((n, cycle))
+        return pack_ing(slot, 1, src.byte(n), src.stamp(n))
 
     def host_step(self, rsp):
         if self.host_current is not None and rsp["ready"]:
@@ -242,6 +296,11 @@ class Bench:
                 flags = word & 7
                 rsp = unpack(RSP_FIELDS, (word >> 3) & ((1 << 34) - 1))
                 self.beats.append((cycle, word >> 37))
+                if self.groups:
+                    gtb = int(dut.gtb_bits.value)
+                    want = (int(gtb_at("E3", cycle)) & 0xFFFF) << 16 | int(gtb_at("DS3", cycle)) & 0xFFFF
+                    if gtb != want and len(self.gtb_errors) < 5:
+                        self.gtb_errors.append(f"cycle {cycle}: group time bases {gtb:#010x} expected {want:#010x}")
                 if flags & 4:
                     self.seq_err_cycles.append(cycle)
                 if flags & 2:
@@ -298,8 +357,12 @@ class Vc12:
         self.cycles = []
 
 
-def parse_beats(beats, start_cycle, end_cycle, errors):
-    """Check the frame layout and split TU-12 bytes per position, in time order."""
+def parse_beats(beats, start_cycle, end_cycle, errors, tu3=None):
+    """Check the frame layout and split TU-12 bytes per position, in time order.
+
+    The bytes of TUG-3s (slot, k) named in tu3 go to tu3[(slot, k)][frame] as a 9 x 86 TUG-3, row by row.
+    """
+    tu3 = {} if tu3 is None else tu3
     per_pos = [[] for _ in range(E1S)]
     for cycle, word in beats:
         if cycle < start_cycle + MAP_LAT or cycle >= end_cycle:
@@ -323,6 +386,10 @@ def parse_beats(beats, start_cycle, end_cycle, errors):
         if not b["mf_valid"] or b["mf"] != frame % 4 or b["au_ais"] or b["squelch"] or b["renew"]:
             errors.append(f"cycle {cycle}: side band wrong {b}")
         kind = COLUMN[vcol]
+        if vcol >= 3 and (slot, (vcol - 3) % 3) in tu3:
+            frames = tu3[(slot, (vcol - 3) % 3)]
+            frames.setdefault(frame, [None] * (9 * TUG3_COLS))[row * TUG3_COLS + (vcol - 3) // 3] = b["data"]
+            continue
         if kind[0] == "npi":
             want = {0: 0x9B, 1: 0xE0}.get(row, 0)
             if b["data"] != want:
@@ -1060,6 +1127,292 @@ async def mapper_large(dut):
     assert not errors, f"{len(errors)} errors"
 
 
+ADDR_W = 3 + SLOT_W
+ENTRY_W = 2 + 3 * ADDR_W
+TUG3S = 3 * N
+TRIB_GROUPS = TUG3S
+TU3_H1, TU3_H1_NDF, TU3_H2 = 0x6A, 0x9A, 0x53
+C2_ASYNC_C3 = 0x04
+REI_MAX = 8
+
+
+def grp_addr(slot=0, k=0, en=1):
+    return (en << (SLOT_W + 2)) | (slot << 2) | k if en else 0
+
+
+def grp_word(groups, tu3):
+    """Packed group and TUG-3 tables: groups maps g to (mode, add, a, b), tu3 the add TU-3 TUG-3s."""
+    word = 0
+    for g, (mode, add, a, b) in groups.items():
+        entry = (((GROUP_MODE[mode] << ADDR_W | add) << ADDR_W | a) << ADDR_W) | b
+        word |= entry << (g * ENTRY_W)
+    word <<= 3 * TUG3S
+    for t in tu3:
+        word |= 0b100 << (3 * t)
+    return word
+
+
+def vc3_trace(g):
+    return [0x80 | ((g * 37) & 0x7F)] + [(g * 19 + i * 5 + 32) & 0x7F for i in range(1, 16)]
+
+
+def g1_expected(frames, sources, pulses, rdi):
+    """G1 (REI, RDI) per frame from the add path rule: errors counted before each frame start, sent at most
+    8 a frame, and the count cleared when the source changes or the TU-3 has just become equipped."""
+    out = {}
+    pend = 0
+    prev = None
+    for f in frames:
+        src = sources(f)
+        if src is None:
+            rei, pend = 0, 0
+        elif f == frames[0] or src != prev:
+            rei, pend = 0, 0
+        else:
+            lane, t = src
+            pend += sum(c[t] for cyc, ln, c in pulses if ln == lane and (f - 1) * FRAME <= cyc < f * FRAME)
+            rei = min(pend, REI_MAX)
+            pend -= rei
+        out[f] = (rei, int(src is not None and rdi(src, f)))
+        prev = src
+    return out
+
+
+@cocotb.test()
+async def mapper_vc3(dut):
+    """N = 1: an E3 group and a DS3 group beside 21 E1s, every bit of all three paths through the multiplexer."""
+    assert N == 1
+    frames_total = 20
+    stop_frame = 15
+    rng = random.Random(77)
+    ppms = [(-100.0 + 10.0 * e) if e < GROUP_SLOTS else 0.0 for e in range(E1S)]
+    # position 5 carries E1 21, whose group is in E3 mode
+    equip = [1 if e < GROUP_SLOTS else 0 for e in range(E1S)]
+    bench = await start(dut, 41, ppms, equip)
+    bench.swap = (5, 21)
+    bench.rdi_a[21] = 1
+    bench.rfi_a[21] = 1
+    bench.drive_static()
+    bench.groups = {1: GroupSource("E3", 15.0, 700.0, 901), 2: GroupSource("DS3", -12.0, 300.0, 902)}
+    kinds = {1: "E3", 2: "DS3"}
+
+    # group 1 drops copy A TUG-3 1 or copy B TUG-3 0, group 2 copy A or B TUG-3 2 and selects B
+    tables = {0: ("E1", 0, 0, 0), 1: ("E3", grp_addr(0, 1), grp_addr(0, 1), grp_addr(0, 0)),
+              2: ("DS3", grp_addr(0, 2), grp_addr(0, 2), grp_addr(0, 2))}
+    table_log = [(0, dict(tables))]
+    dut.grp_bits.value = grp_word(tables, [1, 2])
+    sel_b = {1: 0, 2: 1}
+    sel_log = [(0, dict(sel_b))]
+    dut.grp_sel_b.value = sum(v << g for g, v in sel_b.items())
+    rdi = {("a", 1): 0, ("b", 2): 0}
+    rdi_log = [(0, dict(rdi))]
+
+    def set_table(g, entry):
+        def act(b):
+            tables[g] = entry
+            table_log.append((b.cycle, dict(tables)))
+            dut.grp_bits.value = grp_word(tables, [1, 2])
+        return act
+
+    def set_sel(g, value):
+        def act(b):
+            sel_b[g] = value
+            sel_log.append((b.cycle, dict(sel_b)))
+            dut.grp_sel_b.value = sum(v << gg for gg, v in sel_b.items())
+        return act
+
+    def set_rdi(key, value):
+        def act(b):
+            rdi[key] = value
+            rdi_log.append((b.cycle, dict(rdi)))
+            dut.vc3_rdi_a.value = rdi[("a", 1)] << 1
+            dut.vc3_rdi_b.value = rdi[("b", 2)] << 2
+        return act
+
+    # B3 error counts of both lanes, one pulse per drop frame at phases away from the transmit frame start
+    pulses = []
+
+    def pulse(lane, counts):
+        def act(b):
+            pulses.append((b.cycle, lane, counts))
+            getattr(dut, f"vc3_b3_{lane}").value = sum(c << (4 * t) for t, c in enumerate(counts))
+            getattr(dut, f"vc3_cnt_{lane}_valid").value = 1
+        return act
+
+    def unpulse(lane):
+        def act(b):
+            getattr(dut, f"vc3_cnt_{lane}_valid").value = 0
+        return act
+
+    # a drop copy that runs fast brings two frames' counts into one transmit frame now and then
+    for f in range(1, frames_total):
+        for lane, phase in (("a", 1234), ("b", 700)):
+            for extra in ((0, 600) if f in (4, 11) else (0,)):
+                counts = [rng.choice((0, 0, 1, 3, 8)) for _ in range(TUG3S)] if f not in (4, 11) else [7] * TUG3S
+                bench.at(f * FRAME + phase + extra, pulse(lane, counts))
+                bench.at(f * FRAME + phase + extra + 1, unpulse(lane))
+    bench.at(5 * FRAME + 1500, set_rdi(("a", 1), 1))
+    bench.at(7 * FRAME + 1500, set_rdi(("a", 1), 0))
+    bench.at(3 * FRAME + 1500, set_rdi(("b", 2), 1))
+    bench.at(9 * FRAME + 1500, set_sel(1, 1))
+    # table changes land just after the mapper's frame start, as a commit reaches grp_i
+    bench.at(12 * FRAME + 4, set_table(2, ("DS3", grp_addr(0, 2), grp_addr(0, 2), 0)))
+    bench.at(14 * FRAME + 4, set_table(2, ("DS3", grp_addr(0, 2), grp_addr(0, 2), grp_addr(0, 2))))
+
+    # V5 fields of E1 21 must stay clear although its lane reports RDI, RFI and BIP errors
+    for f in range(2, frames_total, 3):
+        def bip(b, f=f):
+            b.bip_a[21] = (f * 7) & 0xFF
+            b.drive_static()
+        bench.at(f * FRAME + 999, bip)
+
+    # J1 traces through a commit, then the group status
+    def queue_traces(b):
+        for g in (1, 2):
+            for i, v in enumerate(vc3_trace(g)):
+                b.host_queue.append((1, TBL_VC3_J1_TX, 64 * g + i, v))
+    bench.at(300, queue_traces)
+    commit_frame = 2
+    bench.commit_at.add(commit_frame * FRAME + 100)
+    bench.at(commit_frame * FRAME + 200, lambda b: b.host_queue.append((0, TBL_VC3_J1_TX, 64 * 2 + 9, 0)))
+    bench.at(8 * FRAME, lambda b: b.host_queue.append((0, TBL_MAPPER, 21, 0)))
+    bench.at(8 * FRAME + 50, lambda b: b.host_queue.append((0, TBL_MAPPER, 22, 0)))
+
+    def stop(b):
+        b.groups[1].stopped = True
+    bench.at(stop_frame * FRAME, stop)
+    bench.at(18 * FRAME, lambda b: b.host_queue.append((0, TBL_MAPPER, 21, 0)))
+    bench.at(18 * FRAME + 50, lambda b: b.host_queue.append((0, TBL_MAPPER, 42, 0)))
+    bench.at(18 * FRAME + 100, lambda b: b.host_queue.append((0, TBL_VC3_J1_TX, 64 * TRIB_GROUPS, 0)))
+
+    errors = []
+    await bench.run(frames_total * FRAME + 100)
+    errors += bench.gtb_errors
+
+    tu3 = {(0, 1): {}, (0, 2): {}}
+    release = bench.releases[0]
+    per_pos = parse_beats(bench.beats, release, bench.cycle, errors, tu3)
+    checker = Checker(errors)
+
+    # E1s of the TUG-2 structured TUG-3
+    live = live_cycle(release)
+    for pos in range(GROUP_SLOTS):
+        name = f"E1 at position {pos}"
+        vcs = split_vc12(per_pos[pos], errors, pos)
+        checker.overhead(pos, vcs, live, release + 4 * E1S + 20)
+        checker.ndf(pos, vcs, live, name)
+        run = [vc for vc in vcs if vc.cycles[0] - MAP_LAT > live + 8]
+        if pos == 5:
+            if len(run) < 3:
+                errors.append(f"{name}: {len(run)} VC-12s of E1 21")
+            for vc in run:
+                _, c1, c2 = demap_c12(vc.data)
+                v5 = vc.data[0]
+                if not is_ais(vc) or (c1, c2) != (1, 0) or (v5 & 0x31) or ((v5 >> 1) & 7) != 2:
+                    errors.append(f"{name} frame {vc.frame}: E1 of a group in E3 mode not all-ones, V5 {v5:#x}")
+            continue
+        data = [vc for vc in run if not is_ais(vc)]
+        if len(data) < 3:
+            errors.append(f"{name}: {len(data)} data VC-12s")
+            continue
+        checker.bits(data, [bench.sources[pos].byte(n) for n, _ in bench.accepted[pos]], name)
+
+    # TU-3s
+    frames = list(range(1, frames_total))
+    commit_cycle = commit_frame * FRAME + 100
+
+    def table_at(cycle):
+        return [t for c, t in table_log if c <= cycle][-1]
+
+    def sel_at(cycle):
+        return [s for c, s in sel_log if c <= cycle][-1]
+
+    def rdi_at(cycle):
+        return [r for c, r in rdi_log if c <= cycle][-1]
+
+    for (slot, k), got in tu3.items():
+        g = k
+        kind = kinds[g]
+        name = f"{kind} in TUG-3 {k}"
+
+        def source(f, g=g):
+            entry = table_at(f * FRAME + 10)[g]
+            addr = entry[3] if sel_at(f * FRAME)[g] else entry[2]
+            if not addr:
+                return None
+            return ("b" if sel_at(f * FRAME)[g] else "a", addr & 3)
+
+        g1 = g1_expected(frames, source, pulses, lambda src, f: rdi_at(f * FRAME + 10).get(src, 0))
+        dut._log.info(f"{name}: G1 REI and RDI expected {[g1[f] for f in frames]}")
+        rx = Tu3Receiver(MAPPINGS[kind])
+        prev = None
+        for f in frames:
+            tug = got.get(f)
+            if tug is None or None in tug:
+                errors.append(f"{name}: frame {f} incomplete")
+                prev = None
+                continue
+            col = [tug[r * TUG3_COLS] for r in range(9)]
+            poh = [tug[r * TUG3_COLS + 1] for r in range(9)]
+            want_col = [TU3_H1_NDF if f == frames[0] else TU3_H1, TU3_H2] + [0] * 7
+            if col != want_col:
+                errors.append(f"{name} frame {f}: pointer column {[hex(x) for x in col]}")
+            trace = vc3_trace(g)[f % 16] if f * FRAME > commit_cycle else 0
+            want_b3 = bip8([x for r in range(9) for x in prev[r * TUG3_COLS + 1:(r + 1) * TUG3_COLS]]) \
+                if prev is not None else 0
+            rei, rdi_bit = g1[f]
+            want_poh = [trace, want_b3, C2_ASYNC_C3, (rei << 4) | (rdi_bit << 3), 0, 0, 0, 0, 0]
+            if poh != want_poh:
+                errors.append(f"{name} frame {f}: POH {[hex(x) for x in poh]} expected {[hex(x) for x in want_poh]}")
+            rx.frame(tug)
+            prev = tug
+        if rx.interp.state != "NORM" or rx.interp.offset != 595:
+            errors.append(f"{name}: pointer interpreter {rx.interp.state} at {rx.interp.offset}")
+
+        # bits, from the first C-3 that is not all ones
+        parts = rx.parser.parts
+        first = next((i for i, p in enumerate(parts) if not all(p)), None)
+        if first is None or first > 2:
+            errors.append(f"{name}: data starts at C-3 {first}")
+            continue
+        bits = [int(x) for p in parts[first:] for x in p]
+        src = bench.groups[g]
+        offered = 8 * len(src.offered)
+        expected = src.bits(offered)
+        at = find(expected, bits[:96])
+        if at < 0:
+            errors.append(f"{name}: first bits of the run not found in the source")
+            continue
+        n = min(len(bits), offered - at)
+        bad = next((i for i in range(n) if bits[i] != expected[at + i]), n)
+        if g == 1:
+            # the stopped E3 drains its store and then sends ones
+            if bad < offered - at - 8 * 120 or any(b != 1 for b in bits[bad:]):
+                errors.append(f"{name}: run departs from the source at bit {bad} of {offered - at} before the stop")
+        elif bad < n or len(bits) > offered - at:
+            errors.append(f"{name}: run of {len(bits)} bits departs from the source at bit {bad}, "
+                          f"{offered - at} bits offered")
+        dut._log.info(f"{name}: {len(bits)} bits checked from source bit {at}, {len(parts) - first} C-3s")
+
+    # host results
+    results = {(w, t, i): (err, data) for (w, t, i, _), err, data, _ in bench.host_results}
+    checks = [((0, TBL_VC3_J1_TX, 64 * 2 + 9), (0, vc3_trace(2)[9])),
+              ((0, TBL_MAPPER, 22), (0, 0)),
+              ((0, TBL_MAPPER, 42), (0, 0)),
+              ((0, TBL_VC3_J1_TX, 64 * TRIB_GROUPS), (1, 0))]
+    for key, want in checks:
+        if results.get(key) != want:
+            errors.append(f"host access {key}: {results.get(key)} expected {want}")
+    reads21 = [(err, data, cyc) for (w, t, i, _), err, data, cyc in bench.host_results if (t, i) == (TBL_MAPPER, 21)]
+    if [(e, d) for e, d, _ in reads21] != [(0, 0), (0, 1)]:
+        errors.append(f"TBL_MAPPER entry 21 reads {reads21}, expected loss clear in frame 8 and set after the stop")
+    if [c for c in bench.slip_cycles if c < stop_frame * FRAME] or bench.seq_err_cycles:
+        errors.append(f"slips at {bench.slip_cycles[:5]}, sequence errors at {bench.seq_err_cycles[:5]}")
+    for e in errors[:40]:
+        dut._log.error(e)
+    assert not errors, f"{len(errors)} errors"
+
+
 def _run(n, testcase):
     import cpd_sim
     sources = cpd_sim.rtl_files("mapper") + [Path(__file__).resolve().parent / "cpd_mapper_tb.sv"]
@@ -1081,3 +1434,7 @@ def test_mapper_equip():
 
 def test_mapper_margin():
     _run(1, "mapper_margin")
+
+
+def test_mapper_vc3():
+    _run(1, "mapper_vc3")

@@ -88,13 +88,36 @@ module cpd_mapper
     end
   end
 
+  // table take, GRP_TAKE cycles after the frame start
+  logic grp_take;
+
+  cpd_pipe #(
+      .T    (logic),
+      .DEPTH(GRP_TAKE)
+  ) u_take_pipe (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (tm_i.pos.fs),
+      .q_o  (grp_take)
+  );
+
+  // group modes of the frame, for the E1 builder
+  logic [TRIB_GROUPS-1:0] grp_off_frame_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grp_off_frame_q <= '0;
+    end else if (grp_take) begin
+      for (int g = 0; g < int'(TRIB_GROUPS); g++) grp_off_frame_q[g] <= (grp_mode[g] != TRIB_E1);
+    end
+  end
+
   // ingress
   logic                ing_rd_en;
   e1_t                 ing_rd_e1;
   logic   [WCNT_W-1:0] ing_wcnt;
   stamp_t              ing_stamp;
   logic                ing_loss;
-  logic                ing_off;
   logic   [WCNT_W-1:0] ing_rd_byte;
   logic   [      15:0] ing_window;
 
@@ -119,7 +142,6 @@ module cpd_mapper
       .rd_wcnt_o   (ing_wcnt),
       .rd_stamp_o  (ing_stamp),
       .rd_loss_o   (ing_loss),
-      .rd_off_o    (ing_off),
       .rd_window_o (ing_window)
   );
 
@@ -153,12 +175,12 @@ module cpd_mapper
       .pub_b_addr_o (pub_b_addr_o),
       .pub_b_i      (pub_b_i),
       .sncp_sel_i   (sncp_sel_i),
+      .grp_off_i    (grp_off_frame_q),
       .ing_rd_en_o  (ing_rd_en),
       .ing_rd_e1_o  (ing_rd_e1),
       .ing_wcnt_i   (ing_wcnt),
       .ing_stamp_i  (ing_stamp),
       .ing_loss_i   (ing_loss),
-      .ing_off_i    (ing_off),
       .ing_rd_byte_o(ing_rd_byte),
       .ing_window_i (ing_window),
       .j2_rd_en_o   (j2_rd_en),
@@ -170,19 +192,6 @@ module cpd_mapper
       .sts_wdata_o  (sts_wdata),
       .beat_o       (e1_beat),
       .slip_o       (e1_slip)
-  );
-
-  // table take, GRP_TAKE cycles after the frame start
-  logic grp_take;
-
-  cpd_pipe #(
-      .T    (logic),
-      .DEPTH(GRP_TAKE)
-  ) u_take_pipe (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .d_i  (tm_i.pos.fs),
-      .q_o  (grp_take)
   );
 
   // bus and time bases for the group side

@@ -6,36 +6,36 @@ module cpd_mapper_builder
     parameter int unsigned J2_ADDR_W = $clog2(4 * E1S),
     parameter int unsigned STS_W = 9
 ) (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  logic                                init_i,
-    input  e1_t                                 init_addr_i,
-    input  cpd_tx_time_t                        tm_i,
-    output logic                                add_fs_o,
-    output cpd_add_lookup_req_t                 add_req_o,
-    input  cpd_add_lookup_rsp_t                 add_rsp_i,
-    output tpos_t                               pub_a_addr_o,
-    input  cpd_lo_pub_t                         pub_a_i,
-    output tpos_t                               pub_b_addr_o,
-    input  cpd_lo_pub_t                         pub_b_i,
-    input  cpd_sncp_sel_t                       sncp_sel_i,
-    output logic                                ing_rd_en_o,
-    output e1_t                                 ing_rd_e1_o,
-    input  logic                [   WCNT_W-1:0] ing_wcnt_i,
-    input  stamp_t                              ing_stamp_i,
-    input  logic                                ing_loss_i,
-    input  logic                                ing_off_i,
-    output logic                [   WCNT_W-1:0] ing_rd_byte_o,
-    input  logic                [         15:0] ing_window_i,
-    output logic                                j2_rd_en_o,
-    output logic                [J2_ADDR_W-1:0] j2_rd_addr_o,
-    input  logic                [         31:0] j2_rd_data_i,
-    output logic                                j2_fs_o,
-    output logic                                sts_we_o,
-    output e1_t                                 sts_addr_o,
-    output logic                [    STS_W-1:0] sts_wdata_o,
-    output cpd_tx_beat_t                        beat_o,
-    output logic                                slip_o
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  init_i,
+    input  e1_t                                   init_addr_i,
+    input  cpd_tx_time_t                          tm_i,
+    output logic                                  add_fs_o,
+    output cpd_add_lookup_req_t                   add_req_o,
+    input  cpd_add_lookup_rsp_t                   add_rsp_i,
+    output tpos_t                                 pub_a_addr_o,
+    input  cpd_lo_pub_t                           pub_a_i,
+    output tpos_t                                 pub_b_addr_o,
+    input  cpd_lo_pub_t                           pub_b_i,
+    input  cpd_sncp_sel_t                         sncp_sel_i,
+    input  logic                [TRIB_GROUPS-1:0] grp_off_i,
+    output logic                                  ing_rd_en_o,
+    output e1_t                                   ing_rd_e1_o,
+    input  logic                [     WCNT_W-1:0] ing_wcnt_i,
+    input  stamp_t                                ing_stamp_i,
+    input  logic                                  ing_loss_i,
+    output logic                [     WCNT_W-1:0] ing_rd_byte_o,
+    input  logic                [           15:0] ing_window_i,
+    output logic                                  j2_rd_en_o,
+    output logic                [  J2_ADDR_W-1:0] j2_rd_addr_o,
+    input  logic                [           31:0] j2_rd_data_i,
+    output logic                                  j2_fs_o,
+    output logic                                  sts_we_o,
+    output e1_t                                   sts_addr_o,
+    output logic                [      STS_W-1:0] sts_wdata_o,
+    output cpd_tx_beat_t                          beat_o,
+    output logic                                  slip_o
 );
 
   localparam int unsigned FILL_W = WCNT_W + 7;
@@ -142,6 +142,16 @@ module cpd_mapper_builder
   assign j2_rd_addr_o  = J2_ADDR_W'({s5_e1, s5.j2_sel[3:2]});
   assign j2_fs_o       = s5.pos.fs;
 
+  // group of the E1, by comparison with the group boundaries
+  function automatic logic [TUG3_W-1:0] e1_group(e1_t e1);
+    logic [TUG3_W-1:0] group;
+    group = '0;
+    for (int g = 1; g < int'(TRIB_GROUPS); g++) begin
+      if (int'(e1) >= g * int'(TRIB_GROUP_SLOTS)) group = TUG3_W'(g);
+    end
+    return group;
+  endfunction
+
   // selection copy, written from the SNCP stream
   logic  s6_sel_b;
   tpos_t s6_pos_a;
@@ -166,6 +176,7 @@ module cpd_mapper_builder
   bld_state_t                  s6_st;
   logic                        s6_eq;
   e1_t                         s6_e1;
+  logic          [ TUG3_W-1:0] s6_group;
   logic                        s6_new_path;
   logic          [       15:0] s6_age;
   logic          [DELTA_W-1:0] s6_delta;
@@ -177,17 +188,19 @@ module cpd_mapper_builder
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s6      <= '0;
-      s6_kind <= MAP_NONE;
-      s6_st   <= '0;
-      s6_eq   <= 1'b0;
-      s6_e1   <= '0;
+      s6       <= '0;
+      s6_kind  <= MAP_NONE;
+      s6_st    <= '0;
+      s6_eq    <= 1'b0;
+      s6_e1    <= '0;
+      s6_group <= '0;
     end else begin
-      s6      <= s5;
-      s6_kind <= s5_kind;
-      s6_st   <= s5_st;
-      s6_eq   <= s5_eq;
-      s6_e1   <= s5_e1;
+      s6       <= s5;
+      s6_kind  <= s5_kind;
+      s6_st    <= s5_st;
+      s6_eq    <= s5_eq;
+      s6_e1    <= s5_e1;
+      s6_group <= e1_group(s5_e1);
     end
   end
 
@@ -265,8 +278,8 @@ module cpd_mapper_builder
       s7_under    <= s6_fill[RD_W-1] || (s6_fill < RD_W'(s6_need));
       s7_over     <= s6_lag[WCNT_W-1];
       s7_wcnt     <= ing_wcnt_i;
-      s7_loss     <= ing_loss_i;
-      s7_off      <= ing_off_i;
+      s7_loss     <= ing_loss_i || grp_off_i[s6_group];
+      s7_off      <= grp_off_i[s6_group];
       s7_window   <= ing_window_i;
       s7_j2       <= s6_j2;
       s7_sel_b    <= s6_sel_b;

@@ -24,7 +24,6 @@ module cpd_mapper_ingress
     output logic            [     WCNT_W-1:0] rd_wcnt_o,
     output stamp_t                            rd_stamp_o,
     output logic                              rd_loss_o,
-    output logic                              rd_off_o,
     output logic            [           15:0] rd_window_o
 );
 
@@ -48,7 +47,6 @@ module cpd_mapper_ingress
     logic [WCNT_W-1:0] wcnt;
     stamp_t            stamp;
     logic              loss;
-    logic              off;
     logic [PART_W-1:0] part;
   } ing_pub_t;
 
@@ -221,7 +219,6 @@ module cpd_mapper_ingress
   assign pub_new.wcnt  = state_new.wcnt;
   assign pub_new.stamp = state_new.stamp;
   assign pub_new.loss  = state_new.loss;
-  assign pub_new.off   = v2_off_q;
   assign pub_new.part  = state_new.part;
 
   assign state_we      = init_i || v2_q;
@@ -328,7 +325,6 @@ module cpd_mapper_ingress
   assign rd_wcnt_o  = pub_read.wcnt;
   assign rd_stamp_o = pub_read.stamp;
   assign rd_loss_o  = pub_read.loss;
-  assign rd_off_o   = pub_read.off;
 
   // two bytes from the read pointer, out of the two stored words and the unfinished one
   logic [WCNT_W-1:0] first_byte;

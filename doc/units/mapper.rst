@@ -3,7 +3,8 @@ Mapper
 
 The mapper (``cpd_mapper``) takes the E1 bytes of the tributary ingress bus, maps each E1 asynchronously into
 a C-12, adds the VC-12 overhead and a fixed TU-12 pointer, and multiplexes the TU-12s through TUG-2 and TUG-3
-into the N add VC-4s. It runs on ``tx_clk``. Three parts share the work:
+into the N add VC-4s. A group of 21 bus slots in E3 or DS3 mode is mapped into a C-3 instead and carried
+as a TU-3 in one TUG-3 (see E3 and DS3 add path). It runs on ``tx_clk``. Three parts share the E1 work:
 
 * The ingress side (``cpd_mapper_ingress``) checks the slot sequence, writes each E1's store and owns the
   ingress state RAM. It publishes the write count, the last stamp, the loss flag and the unfinished store
@@ -12,7 +13,7 @@ into the N add VC-4s. It runs on ``tx_clk``. Three parts share the work:
   the justification, reads the store and writes the byte. Its per-position state is a separate RAM. Its
   first four stages (``cpd_mapper_locate``) turn the timing into the VC-4 column, TU-12 position, multiframe
   index and byte kind, and issue the add lookup.
-* The tables (``cpd_mapper_tables``) hold the two-bank J2 trace table and the per-E1 status table.
+* The tables (``cpd_mapper_tables``) hold the two-bank J2 and VC-3 J1 trace tables and the status table.
 
 Every RAM has one writer and sees at most one read and one write per cycle. Where the builder reads an entry
 in the cycle the ingress side writes it, the registered write data stands in for the read.
@@ -55,6 +56,32 @@ Ports
      - in
      - ``cpd_sncp_sel_t``
      - SNCP selection stream, used for the V5 REI, RDI and RFI source
+   * - ``grp_i``
+     - in
+     - ``cpd_grp_tbl_t``
+     - Active group and TUG-3 tables, changing at most once per frame, by ``GRP_TAKE`` cycles after the frame
+       start of ``tm_i``
+   * - ``gtb_e3_i``, ``gtb_ds3_i``
+     - in
+     - ``ttb_t``
+     - Group time bases, aligned with the transmit timing ahead of ``tm_i`` by ``XC_IN_LAT`` -
+       ``ADD_PATH_LAT`` cycles, as the bus is
+   * - ``j1_len64_i``
+     - in
+     - 1
+     - 64-byte VC-3 traces (``cfg.vc3.j1_len64``)
+   * - ``grp_sncp_i``
+     - in
+     - ``cpd_grp_sncp_t`` per group
+     - Group SNCP selection, the G1 source
+   * - ``vc3_def_a_i``, ``vc3_def_b_i``
+     - in
+     - ``cpd_vc3_def_t`` per TUG-3
+     - VC-3 defect levels of the two lanes, ``rdi_tx`` gives G1 RDI
+   * - ``vc3_cnt_a_valid_i``, ``vc3_cnt_a_i``, ``vc3_cnt_b_valid_i``, ``vc3_cnt_b_i``
+     - in
+     - 1, ``cpd_vc3_cnt_t`` per TUG-3
+     - VC-3 counts of one drop frame of each lane, ``b3_err`` feeds G1 REI
    * - ``commit_i``, ``commit_busy_o``
      - in, out
      - 1
@@ -62,7 +89,7 @@ Ports
    * - ``reg_req_i``, ``reg_rsp_o``
      - in, out
      - register port
-     - Tables ``TBL_J2_TX`` and ``TBL_MAPPER``
+     - Tables ``TBL_J2_TX``, ``TBL_VC3_J1_TX`` and ``TBL_MAPPER``
    * - ``beat_o``
      - out
      - ``cpd_tx_beat_t``
@@ -74,7 +101,7 @@ Ports
    * - ``slip_o``
      - out
      - 1
-     - Pulse on a counted store slip
+     - Pulse on a counted store slip of an E1 or a group
 
 Add stream
 ----------
@@ -86,10 +113,10 @@ its VC-4 column and row in ``side.vc4_col`` and ``side.vc4_row``. ``side.mf_vali
 and ``side.mf`` equals ``tm_i.mf``. ``j1`` marks VC-4 column 0, row 0. ``side.au_ais``, ``side.squelch`` and
 ``side.renew`` are zero.
 
-VC-4 columns 1 and 2 and the second column of each TUG-3 carry fixed stuff 0x00. The first column of each
-TUG-3 carries the null pointer indication of G.707 (H1* = 0x9B, H2* = 0xE0, the SS bits sent as 10) in rows
-0 and 1 and 0x00 in rows 2 to 8. The TU-12 columns follow the byte interleave of the column decode
-``vc4_col_info``.
+VC-4 columns 1 and 2 carry fixed stuff 0x00. In a TUG-2-structured TUG-3 the second column carries fixed stuff as
+well, and the first column carries the null pointer indication of G.707 (H1* = 0x9B, H2* = 0xE0, the SS bits sent
+as 10) in rows 0 and 1 and 0x00 in rows 2 to 8. The TU-12 columns follow the byte interleave of the column decode
+``vc4_col_info``. A TU-3-structured TUG-3 carries the TU-3 of the C-3 builder.
 
 TU-12 pointer
 -------------
@@ -227,6 +254,12 @@ it changed from one E1 to another, the old E1's C bits are kept. The next V5 re-
 VC-12 is sent at the nominal rate (C1 = 1, C2 = 0) with the new E1's data. A position that becomes equipped
 exactly at a V5 starts there, with no VC-12 of ones.
 
+An E1 whose group is in E3 or DS3 mode is treated as lost. From the frame in which the mapper takes the group
+table, every TU-12 byte of its add position is built as under loss, so the VC-12 carries ones at the nominal
+rate, and its V5 carries REI, RFI and RDI at 0. Its ``TBL_MAPPER`` entry is not written. The ingress side
+takes no byte from a visit of a group whose table entry shows E3 or DS3 mode and sets the E1 lost at that
+visit, so an E1 whose group returns to E1 mode restarts lost and is re-centred on fresh bytes.
+
 The store is checked at every data read. An overflow (a needed byte already overwritten) is a slip: the rest
 of the VC-12 carries ones and the store is re-centred at the next V5. An underflow sends a byte of ones and
 keeps the read pointer, so no bit is repeated, and the data resumes when the bytes arrive. It counts as a
@@ -237,9 +270,9 @@ count.
 Reset
 -----
 
-After reset the mapper clears its RAMs for 4 x 63N cycles. During that time it ignores ingress visits, holds
-every table access (``ready`` low) and sends every position unequipped. An access presented in the first
-cycle after reset completes when the clear has finished.
+After reset the mapper clears its RAMs, the VC-3 trace banks included, for 4 x 63N cycles. During that time it
+ignores ingress visits, holds every table access (``ready`` low) and sends every position unequipped. An access
+presented in the first cycle after reset completes when the clear has finished.
 
 Tables
 ------
@@ -251,6 +284,11 @@ byte 0. Reads and writes reach the shadow bank. ``commit_i`` raises ``commit_bus
 next frame start of the mapper's own stream, and the new active bank is then copied into the shadow, one
 word per cycle whenever the builder is not reading a trace. Every table access waits while busy. The reset
 value is 0. An index of 4 x 63N or more is refused.
+
+``TBL_VC3_J1_TX`` (table 16) holds the 64-byte J1 trace of every group in two banks, one byte per index
+64g + byte in bits 7:0. It shares the commit, the flip and the copy-back of ``TBL_J2_TX``. The copy-back
+runs only in cycles in which neither trace is read by a builder. The reset value is 0, and an index of
+64 x 3N or more is refused.
 
 ``TBL_MAPPER`` (table 11) is read only, index e = E1 number.
 
@@ -270,15 +308,22 @@ value is 0. An index of 4 x 63N or more is refused.
 The entry is written at each V5 of the E1's add position, so an E1 without one keeps its last value. The
 reset value is 0. A write, or an index of 63N or more, is refused.
 
+While group g is in E3 or DS3 mode, a read of entry 21g returns the group's status in the same layout. The
+C-3 builder writes it at the first decision of every VC-3 of the group's equipped add TU-3 into a register
+per group, which holds its value while the group has no equipped TU-3. The RAM entry of E1 21g is kept and
+is seen again when the group returns to E1 mode.
+
 Verification
 ------------
 
-``dv/unit/test_mapper.py`` drives the mapper through ``dv/unit/cpd_mapper_tb.sv``, which answers the add
-lookup with an identity table whose equipped set, and an optional swap of two positions, are taken at
-``add_fs_o``. The testbench returns lane counts from arrays and sends a selection stream with drop position
-equal to the E1 number. The test generates every E1 on its own clock, stamps each byte from its first bit
-time, parses ``beat_o`` with its own G.707 demapper and compares the demapped bits with the bytes that the
-mapper accepted.
+``dv/unit/test_mapper.py`` drives the mapper through ``dv/unit/cpd_mapper_tb.sv``, which answers the add lookup
+with an identity table whose equipped set, and an optional swap of two positions, are taken at ``add_fs_o``. The
+testbench returns lane counts from arrays and sends a selection stream with drop position equal to the E1 number.
+The test generates every E1 on its own clock, stamps each byte from its first bit time, parses ``beat_o`` with
+its own G.707 demapper and compares the demapped bits with the bytes that the mapper accepted. For the E3 and DS3
+path it drives the group and TUG-3 tables, the group selections and the lanes' ``rdi_tx`` and ``b3_err`` fields
+from its inputs, and it makes the group time bases with ``cpd_group_time``, which the test checks against its own
+count in every cycle.
 
 .. list-table::
    :header-rows: 1
@@ -309,6 +354,17 @@ mapper accepted.
      - N = 16, 12 frames
      - 5 E1s on slots 0, 1, 5 and 15 at up to 200 ppm bit-exact, two lost E1s with all-ones, unequipped
        positions, pointer, NDF, BIP-2
+   * - ``test_mapper_vc3``
+     - N = 1, 20 frames
+     - An E3 at +15 ppm and a DS3 at -12 ppm beside 21 E1s. Every E3 and DS3 bit once and in order through
+       the model's TU-3 receiver and C-3 demapping, with each byte offered at the first visit after its last
+       bit. Pointer column with NDF in the first frame, J1 through a commit of ``TBL_VC3_J1_TX``, B3, C2 and G1
+       in every frame against the add path rule, with two drop frames in one transmit frame, RDI of each
+       lane, an SNCP switch and a drop address disabled for two frames. An E1 of the E3 group, placed on a
+       position of the TUG-2-structured TUG-3, sends all-ones with REI, RFI and RDI at 0 although its lane
+       reports RDI, RFI and errors. The other E1s bit-exact with their overhead and NPI. The E3 stopped in
+       frame 15 drains to ones and reports loss in entry 21 of ``TBL_MAPPER``, and the index 64 x 3N of
+       ``TBL_VC3_J1_TX`` is refused
 
 The margin is the least distance of the store fill from empty and from full, in bits, over all data reads.
 The testbench works it out from the bytes it offered and the bits it demapped, using the read timing and the
@@ -349,12 +405,72 @@ the read pattern. Measured by ``python3 -m pytest -q -s dv/unit/test_mapper.py -
 E3 and DS3 add path
 -------------------
 
-A group of 21 bus slots in E3 or DS3 mode is mapped by four blocks beside the E1 path. ``cpd_group_time``
-makes the two group time bases. The group engine (``cpd_mapper_group``) takes the group's byte stream off the
-ingress bus into a store of its own. The C-3 builder (``cpd_mapper_c3``) maps each stream into a C-3 and gives
-the TUG-3 byte of every VC-4 position with the latency ``MAP_LAT`` of the E1 builder, so the TUG-3 multiplexer
-can take each TUG-3 from either builder. Its overhead block (``cpd_mapper_c3_poh``) writes the TU-3 pointer
-column and the VC-3 POH and holds the path identity and B3 of each TUG-3.
+A group of 21 bus slots in E3 or DS3 mode is mapped by four blocks beside the E1 path. ``cpd_group_time`` makes
+the two group time bases at the top of the block. The group engine (``cpd_mapper_group``) takes the group's byte
+stream off the ingress bus into a store of its own. The C-3 builder (``cpd_mapper_c3``) maps each stream into a
+C-3 and gives the TUG-3 byte of every VC-4 position with the latency ``MAP_LAT`` of the E1 builder, so the TUG-3
+multiplexer can take each TUG-3 from either builder. Its overhead block (``cpd_mapper_c3_poh``) writes the TU-3
+pointer column and the VC-3 POH and holds the path identity and B3 of each TUG-3.
+
+Group side timing
+~~~~~~~~~~~~~~~~~
+
+``grp_i`` flips with the add inverse bank of the VC-12 cross-connect at ``add_fs_o``, which is 3 cycles
+after the frame start of ``tm_i``. The mapper takes the group table ``GRP_TAKE`` = 6 cycles after that
+frame start, and everything the group side reads from the bus is late by the same amount, so the table is in
+place before the bus rule needs it. The ingress visit and both time bases pass through one pipe of
+``XC_IN_LAT`` - ``ADD_PATH_LAT`` + ``GRP_TAKE`` cycles on their way to the engine and the C-3 builder. The
+engine gets ``commit_i`` at the take of every frame, with ``mode_i`` straight from ``grp_i``. In the delayed
+stream that cycle is the transmit frame start, so a pass that begins at or after the frame start runs in the
+new mode and one in progress finishes in the old one. A frame without a commit marks the groups all the
+same, which changes nothing because their modes are unchanged.
+
+The delay moves the whole group path by a constant, because the store fill is measured on the delayed time
+base. A byte offered in cycle v can be read for every C-3 byte that ``tm_i`` presents in cycle v + 3 or
+later.
+
+Frame scan
+~~~~~~~~~~
+
+From the take on, the mapper visits one group per cycle, so the scan ends ``GRP_TAKE`` + 3N cycles after the
+frame start. For every group it records the mode and group number under the group's add TUG-3 for the C-3
+builder, together with the G1 fields of that TUG-3. The C-3 builder takes its configuration
+(``CFG_TAKE`` = ``GRP_TAKE`` + 3N cycles after the frame start of its own stream, when the scan is done) and
+the TUG-3 structure straight from ``grp_i``. This is well before the first TUG-3 byte of the frame, which
+comes 12N cycles after the frame start.
+
+The G1 of a group reports the drop TUG-3 of the copy that ``grp_sncp_i`` selects in the cycle of the
+transmit frame start. The source is valid while the group is equipped, which means its mode is E3 or DS3,
+its add address is enabled and that add TUG-3 is TU-3-structured, and the selected drop address is enabled.
+RDI is ``rdi_tx`` of the source lane and TUG-3 at the scan. For REI the mapper keeps a modulo-64 sum of the
+``b3_err`` counts of every lane and TUG-3 and copies the sums at each frame start, so the counts of pulses
+before the frame start go to the G1 of that frame. Per group it keeps the sum it saw last and a pending
+count:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case at the scan
+     - REI sent
+     - Pending count after
+   * - No valid source
+     - 0
+     - 0
+   * - Source or add TUG-3 or mode differs from the last frame, or the group was not equipped then
+     - 0
+     - 0, and the sum seen is reloaded
+   * - Same source
+     - The smaller of 8 and the pending count plus the new errors
+     - The rest
+
+TUG-3 multiplexer
+~~~~~~~~~~~~~~~~~
+
+Both builders present every byte of the add stream in the same cycle. For a byte of a TUG-3 that is
+TU-3-structured in the frame's configuration of the C-3 builder (``tu3_o``), the data comes from the C-3
+builder, and otherwise from the E1 builder. All other fields of the beat come from the E1 builder. The E1
+builder still runs over a TU-3-structured TUG-3, where no E1 can be equipped. ``slip_o`` is set for a slip of
+either builder, and a slip pulse that meets another is sent in the next free cycle.
 
 Group time bases
 ~~~~~~~~~~~~~~~~
@@ -417,7 +533,8 @@ C-3 builder
 ~~~~~~~~~~~
 
 The builder takes the TUG-3 configuration (``tug3_struct_i``, ``add_valid_i``, ``add_group_i``,
-``add_mode_i``) and ``j1_len64_i`` at the frame start of its own stream. A TUG-3 is equipped when it is
+``add_mode_i``) and ``j1_len64_i`` ``CFG_TAKE`` cycles after the frame start of its own stream (0 unless set,
+and at most 12N). A TUG-3 is equipped when it is
 TU-3-structured and names a group in E3 or DS3 mode. Every TU-3 carries pointer 595 (H1 0x6A, H2 0x53, H3
 0x00), which puts the VC-3 in rows 0 to 8 of TUG-3 columns 1 to 85. H1 is 0x9A in the frame in which the TU-3
 appears or becomes equipped. Column 0 rows 3 to 8 carry fixed stuff.

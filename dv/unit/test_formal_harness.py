@@ -244,7 +244,7 @@ async def vc4_xc(dut):
 
 
 def reg_req(valid, write, tbl, index, wdata):
-    return (valid << 53) | (write << 52) | (tbl << 48) | (index << 32) | wdata
+    return (valid << 54) | (write << 53) | (tbl << 48) | (index << 32) | wdata
 
 
 async def host(dut, rng, stats):

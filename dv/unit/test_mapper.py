@@ -194,6 +194,8 @@ class Bench:
         self.commit_at = set()
         self.events = {}
         self.groups = {}
+        self.group_modes = {}
+        self.pass_mode = {}
         self.gtb_errors = []
 
     def at(self, cycle, action):
@@ -240,8 +242,20 @@ class Bench:
         if self.in_reset or self.init_left:
             self.last_slot = None
             self.init_left = max(0, self.init_left - 1)
-        if slot // GROUP_SLOTS in self.groups and not (broken or held):
-            return self.group_visit(self.groups[slot // GROUP_SLOTS], slot, cycle)
+        group = slot // GROUP_SLOTS
+        if group in self.groups and not (broken or held):
+            # a pass takes the mode in force at its first visit, and the other mode's source skips its bytes
+            if slot == group * GROUP_SLOTS or group not in self.pass_mode:
+                modes = self.group_modes.get(group, [(0, self.groups[group].kind)])
+                self.pass_mode[group] = [m for c, m in modes if c <= cycle][-1]
+            gsrc = self.groups[group]
+            if self.pass_mode[group] != "E1":
+                e1src = self.sources[slot]
+                while e1src.ready(cycle * STEP / 1215.0):
+                    e1src.next += 1
+                return self.group_visit(gsrc, slot, cycle)
+            while gsrc.ready(gtb_at(gsrc.kind, cycle)):
+                gsrc.next += 1
         src = self.sources[slot]
         now = cycle * STEP / 1215.0
         if broken or held:
@@ -357,12 +371,14 @@ class Vc12:
         self.cycles = []
 
 
-def parse_beats(beats, start_cycle, end_cycle, errors, tu3=None):
+def parse_beats(beats, start_cycle, end_cycle, errors, tu3=None, tu3_frames=None):
     """Check the frame layout and split TU-12 bytes per position, in time order.
 
-    The bytes of TUG-3s (slot, k) named in tu3 go to tu3[(slot, k)][frame] as a 9 x 86 TUG-3, row by row.
+    The bytes of TUG-3s (slot, k) named in tu3 go to tu3[(slot, k)][frame] as a 9 x 86 TUG-3, row by row, in
+    the frames of tu3_frames[(slot, k)] where that is given.
     """
     tu3 = {} if tu3 is None else tu3
+    tu3_frames = {} if tu3_frames is None else tu3_frames
     per_pos = [[] for _ in range(E1S)]
     for cycle, word in beats:
         if cycle < start_cycle + MAP_LAT or cycle >= end_cycle:
@@ -386,8 +402,9 @@ def parse_beats(beats, start_cycle, end_cycle, errors, tu3=None):
         if not b["mf_valid"] or b["mf"] != frame % 4 or b["au_ais"] or b["squelch"] or b["renew"]:
             errors.append(f"cycle {cycle}: side band wrong {b}")
         kind = COLUMN[vcol]
-        if vcol >= 3 and (slot, (vcol - 3) % 3) in tu3:
-            frames = tu3[(slot, (vcol - 3) % 3)]
+        key = (slot, (vcol - 3) % 3)
+        if vcol >= 3 and key in tu3 and frame in tu3_frames.get(key, [frame]):
+            frames = tu3[key]
             frames.setdefault(frame, [None] * (9 * TUG3_COLS))[row * TUG3_COLS + (vcol - 3) // 3] = b["data"]
             continue
         if kind[0] == "npi":
@@ -1152,6 +1169,13 @@ def grp_word(groups, tu3):
     return word
 
 
+def first_vc3_ones(tug, kind):
+    """The VC-3 of the frame in which a TU-3 becomes equipped carries all-ones at the nominal rate."""
+    c3 = [tug[r * TUG3_COLS + 2 + c] for r in range(9) for c in range(84)]
+    bits, _ = MAPPINGS[kind].demap(c3)
+    return all(bits) and len(bits) == MAPPINGS[kind].nominal_bits
+
+
 def vc3_trace(g):
     return [0x80 | ((g * 37) & 0x7F)] + [(g * 19 + i * 5 + 32) & 0x7F for i in range(1, 16)]
 
@@ -1345,6 +1369,7 @@ async def mapper_vc3(dut):
         g1 = g1_expected(frames, source, pulses, lambda src, f: rdi_at(f * FRAME + 10).get(src, 0))
         dut._log.info(f"{name}: G1 REI and RDI expected {[g1[f] for f in frames]}")
         rx = Tu3Receiver(MAPPINGS[kind])
+        rx.interp.arm()
         prev = None
         for f in frames:
             tug = got.get(f)
@@ -1369,11 +1394,12 @@ async def mapper_vc3(dut):
         if rx.interp.state != "NORM" or rx.interp.offset != 595:
             errors.append(f"{name}: pointer interpreter {rx.interp.state} at {rx.interp.offset}")
 
-        # bits, from the first C-3 that is not all ones
+        # Bits from the VC-3 of the second frame, which is the first one the receiver assembles. The group has
+        # its mode from reset here, so the VC-3 of the first frame may already carry data.
         parts = rx.parser.parts
         first = next((i for i, p in enumerate(parts) if not all(p)), None)
-        if first is None or first > 2:
-            errors.append(f"{name}: data starts at C-3 {first}")
+        if first != 0 or len(parts) != len(frames) - 1:
+            errors.append(f"{name}: data starts at C-3 {first} of {len(parts)}")
             continue
         bits = [int(x) for p in parts[first:] for x in p]
         src = bench.groups[g]
@@ -1413,6 +1439,117 @@ async def mapper_vc3(dut):
     assert not errors, f"{len(errors)} errors"
 
 
+@cocotb.test()
+async def mapper_vc3_modes(dut):
+    """N = 1: group 1 goes from E1 to E3 at frame 8 and back at frame 14 beside a DS3 and 21 E1s."""
+    assert N == 1
+    frames_total = 24
+    to_e3, to_e1 = 8, 14
+    ppms = [(-60.0 + 3.0 * e) if e < 2 * GROUP_SLOTS else 0.0 for e in range(E1S)]
+    equip = [1 if e < 2 * GROUP_SLOTS else 0 for e in range(E1S)]
+    bench = await start(dut, 43, ppms, equip)
+    bench.groups = {1: GroupSource("E3", -20.0, 400.0, 911), 2: GroupSource("DS3", 20.0, 900.0, 912)}
+    bench.group_modes = {1: [(0, "E1"), (to_e3 * FRAME, "E3"), (to_e1 * FRAME, "E1")]}
+    e1_table = {0: ("E1", 0, 0, 0), 1: ("E1", 0, 0, 0), 2: ("DS3", grp_addr(0, 2), grp_addr(0, 2), 0)}
+    e3_table = dict(e1_table)
+    e3_table[1] = ("E3", grp_addr(0, 1), grp_addr(0, 1), 0)
+    dut.grp_bits.value = grp_word(e1_table, [2])
+
+    def tables(table, tu3, mask):
+        def act(b):
+            dut.grp_bits.value = grp_word(table, tu3)
+        return act
+
+    def equip_set(mask):
+        def act(b):
+            b.equip = mask
+            b.drive_static()
+        return act
+
+    # the add table changes before the frame start and is taken at add_fs_o, the group table just after it
+    no_group1 = [1 if e < GROUP_SLOTS else 0 for e in range(E1S)]
+    bench.at(to_e3 * FRAME - 100, equip_set(no_group1))
+    bench.at(to_e3 * FRAME + 4, tables(e3_table, [1, 2], no_group1))
+    bench.at(to_e1 * FRAME - 100, equip_set(equip))
+    bench.at(to_e1 * FRAME + 4, tables(e1_table, [2], equip))
+
+    errors = []
+    await bench.run(frames_total * FRAME + 100)
+    errors += bench.gtb_errors
+
+    tu3 = {(0, 1): {}, (0, 2): {}}
+    e3_frames = list(range(to_e3, to_e1))
+    release = bench.releases[0]
+    per_pos = parse_beats(bench.beats, release, bench.cycle, errors, tu3, {(0, 1): e3_frames})
+    checker = Checker(errors)
+
+    # E1s, group 1 before the change and after its return
+    live = live_cycle(release)
+    for pos in range(2 * GROUP_SLOTS):
+        name = f"E1 {pos}"
+        vcs = split_vc12(per_pos[pos], errors, pos)
+        expected = [bench.sources[pos].byte(n) for n, _ in bench.accepted[pos]]
+        if pos < GROUP_SLOTS:
+            runs = [[vc for vc in vcs if vc.cycles[0] - MAP_LAT > live + 8 and not is_ais(vc)]]
+        else:
+            # the E1 restarts lost and is re-centred on fresh bytes by the first whole VC-12 after the return
+            before = [vc for vc in vcs if vc.cycles[0] - MAP_LAT > live + 8 and vc.frame + 4 <= to_e3]
+            after = [vc for vc in vcs if vc.frame >= to_e1]
+            runs = [[vc for vc in before if not is_ais(vc)], after]
+        for run in runs:
+            if len(run) < 1:
+                errors.append(f"{name}: no data VC-12 in a run")
+                continue
+            checker.bits(run, expected, name)
+
+    # the E3 TU-3 while the group is in E3 mode, and the DS3 throughout
+    for (slot, k), got in tu3.items():
+        kind = "E3" if k == 1 else "DS3"
+        frames = e3_frames if k == 1 else list(range(1, frames_total))
+        name = f"{kind} in TUG-3 {k}"
+        rx = Tu3Receiver(MAPPINGS[kind])
+        rx.interp.arm()
+        for f in frames:
+            tug = got.get(f)
+            if tug is None or None in tug:
+                errors.append(f"{name}: frame {f} incomplete")
+                continue
+            h1 = TU3_H1_NDF if f == frames[0] else TU3_H1
+            if (tug[0], tug[TUG3_COLS], tug[2 * TUG3_COLS]) != (h1, TU3_H2, 0):
+                errors.append(f"{name} frame {f}: pointer {tug[0]:#x} {tug[TUG3_COLS]:#x} {tug[2 * TUG3_COLS]:#x}")
+            if tug[2 * TUG3_COLS + 1] != C2_ASYNC_C3:
+                errors.append(f"{name} frame {f}: C2 {tug[2 * TUG3_COLS + 1]:#x}")
+            if k == 1 and f == frames[0] and not first_vc3_ones(tug, kind):
+                errors.append(f"{name} frame {f}: first VC-3 not all-ones at the nominal rate")
+            rx.frame(tug)
+        parts = rx.parser.parts
+        first = next((i for i, p in enumerate(parts) if not all(p)), None)
+        if first != 0 or len(parts) != len(frames) - 1:
+            errors.append(f"{name}: data starts at C-3 {first}")
+            continue
+        bits = [int(x) for p in parts[first:] for x in p]
+        src = bench.groups[k]
+        offered = 8 * len(src.offered)
+        expected = src.bits(8 * (src.offered[-1][0] + 1) if src.offered else 0)
+        at = find(expected, bits[:96])
+        if at < 0:
+            errors.append(f"{name}: first bits of the run not found in the source")
+            continue
+        offered_bits = set()
+        for n, _ in src.offered:
+            offered_bits.update(range(8 * n, 8 * n + 8))
+        bad = next((i for i in range(len(bits)) if at + i >= len(expected) or bits[i] != expected[at + i]
+                    or at + i not in offered_bits), len(bits))
+        if bad < len(bits):
+            errors.append(f"{name}: run of {len(bits)} bits departs from the source at bit {bad}")
+        dut._log.info(f"{name}: {len(bits)} bits checked from source bit {at}, {offered} bits offered, {len(parts)} C-3s")
+    if bench.slip_cycles or bench.seq_err_cycles:
+        errors.append(f"slips at {bench.slip_cycles[:5]}, sequence errors at {bench.seq_err_cycles[:5]}")
+    for e in errors[:40]:
+        dut._log.error(e)
+    assert not errors, f"{len(errors)} errors"
+
+
 def _run(n, testcase):
     import cpd_sim
     sources = cpd_sim.rtl_files("mapper") + [Path(__file__).resolve().parent / "cpd_mapper_tb.sv"]
@@ -1438,3 +1575,7 @@ def test_mapper_margin():
 
 def test_mapper_vc3():
     _run(1, "mapper_vc3")
+
+
+def test_mapper_vc3_modes():
+    _run(1, "mapper_vc3_modes")

@@ -23,9 +23,10 @@ module cpd_fv_mapper_tables
   logic                init;
   logic                busy;
   /* verilator lint_off UNUSEDSIGNAL */
-  // read data is not checked here, only the handshake and the bank ports
+  // read data is not checked here, only the handshake and the bank ports, and the VC-3 side is idle
   cpd_reg_rsp_t        reg_rsp;
   logic         [31:0] j2_rd_data;
+  byte_t               j1_rd_data;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // the trace RAMs are initialised once, straight after reset
@@ -41,21 +42,28 @@ module cpd_fv_mapper_tables
       .J2_ADDR_W(J2_ADDR_W),
       .STS_W    (STS_W)
   ) u_dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .init_i       (init),
-      .init_addr_i  (init_addr_i),
-      .commit_i     (commit_i),
-      .commit_busy_o(busy),
-      .reg_req_i    (reg_req_i),
-      .reg_rsp_o    (reg_rsp),
-      .j2_rd_en_i   (j2_rd_en_i),
-      .j2_rd_addr_i (j2_rd_addr_i),
-      .j2_rd_data_o (j2_rd_data),
-      .j2_fs_i      (j2_fs_i),
-      .sts_we_i     (sts_we_i),
-      .sts_addr_i   (sts_addr_i),
-      .sts_wdata_i  (sts_wdata_i)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .init_i         (init),
+      .init_addr_i    (init_addr_i),
+      .commit_i       (commit_i),
+      .commit_busy_o  (busy),
+      .reg_req_i      (reg_req_i),
+      .reg_rsp_o      (reg_rsp),
+      .j2_rd_en_i     (j2_rd_en_i),
+      .j2_rd_addr_i   (j2_rd_addr_i),
+      .j2_rd_data_o   (j2_rd_data),
+      .j2_fs_i        (j2_fs_i),
+      .sts_we_i       (sts_we_i),
+      .sts_addr_i     (sts_addr_i),
+      .sts_wdata_i    (sts_wdata_i),
+      .j1_rd_en_i     (1'b0),
+      .j1_rd_addr_i   ('0),
+      .j1_rd_data_o   (j1_rd_data),
+      .grp_off_i      ('0),
+      .grp_sts_we_i   (1'b0),
+      .grp_sts_group_i('0),
+      .grp_sts_wdata_i('0)
   );
 
   // commit model: pending until the reader's frame start, then one copy word per free cycle

@@ -439,12 +439,13 @@ later.
 Frame scan
 ~~~~~~~~~~
 
-From the take on, the mapper visits one group per cycle, so the scan ends ``GRP_TAKE`` + 3N cycles after the
-frame start. For every group it records the mode and group number under the group's add TUG-3 for the C-3
-builder, together with the G1 fields of that TUG-3. The C-3 builder takes its configuration
-(``CFG_TAKE`` = ``GRP_TAKE`` + 3N cycles after the frame start of its own stream, when the scan is done) and
-the TUG-3 structure straight from ``grp_i``. This is well before the first TUG-3 byte of the frame, which
-comes 12N cycles after the frame start.
+From the take on, the mapper visits one group per cycle in a pipeline of three stages (table entry, TUG-3
+lookups, REI), so the last group is done ``GRP_TAKE`` + 3N + 3 cycles after the frame start. For every group
+it records the mode and group number under the group's add TUG-3 for the C-3 builder, together with the G1
+fields of that TUG-3. The C-3 builder takes its configuration ``CFG_TAKE`` = ``GRP_TAKE`` + 3N + 2 cycles
+after the frame start of its own stream, which is one cycle later than that frame start, so it finds the scan
+done, and it takes the TUG-3 structure straight from ``grp_i``. This is before the first TUG-3 byte of the
+frame, which comes 12N cycles after the frame start.
 
 The G1 of a group reports the drop TUG-3 of the copy that ``grp_sncp_i`` selects in the cycle of the
 transmit frame start. The source is valid while the group is equipped, which means its mode is E3 or DS3,

@@ -52,7 +52,7 @@ module cpd_mapper
   localparam int unsigned GRP_TAKE = 6;
   localparam int unsigned TM_LAG = XC_IN_LAT - ADD_PATH_LAT;
   localparam int unsigned GRP_DELAY = TM_LAG + GRP_TAKE;
-  localparam int unsigned C3_CFG_TAKE = GRP_TAKE + TRIB_GROUPS;
+  localparam int unsigned C3_CFG_TAKE = GRP_TAKE + TRIB_GROUPS + 2;
   localparam int unsigned PEND_W = 6;
 
   // RAM clear after reset, four trace words per E1
@@ -258,24 +258,12 @@ module cpd_mapper
       .rd_window_o     (grp_window)
   );
 
-  // frame scan of the group table, one group per cycle from the take
+  // frame scan of the group table, one group per cycle from the take, in three stages
   typedef logic [TUG3_W-1:0] group_t;
 
-  logic                        scan_q;
-  group_t                      scan_group_q;
-  cpd_grp_entry_t              scan_entry;
-  cpd_grp_addr_t               scan_src;
-  tug3_t                       scan_add_t;
-  tug3_t                       scan_src_t;
-  logic                        scan_sel_b;
-  logic                        scan_eq;
-  logic                        scan_src_ok;
-  logic                        scan_clear;
-  logic           [PEND_W-1:0] scan_new;
-  logic           [PEND_W-1:0] scan_pend;
-  logic           [       3:0] scan_rei;
-  logic                        scan_rdi;
-  logic                        scan_last;
+  logic   scan_q;
+  group_t scan_group_q;
+  logic   scan_last;
 
   assign scan_last = (scan_group_q == TUG3_W'(TRIB_GROUPS - 1));
 
@@ -326,27 +314,97 @@ module cpd_mapper
     logic [PEND_W-1:0] pend;
   } g1_state_t;
 
-  g1_state_t [TRIB_GROUPS-1:0] g1_q;
-  g1_state_t                   g1_old;
+  g1_state_t      [TRIB_GROUPS-1:0] g1_q;
 
-  assign scan_entry = grp_i.grp[scan_group_q];
-  assign scan_sel_b = sel_b_fs_q[scan_group_q];
-  assign scan_src = scan_sel_b ? scan_entry.b : scan_entry.a;
-  assign scan_add_t = tug3_index(scan_entry.add.slot, scan_entry.add.k);
-  assign scan_src_t = tug3_index(scan_src.slot, scan_src.k);
-  assign scan_eq     = scan_entry.add.en && (scan_entry.mode != TRIB_E1) &&
-      (grp_i.tug3[scan_add_t].add == TUG3_TU3);
-  assign scan_src_ok = scan_eq && scan_src.en;
-  assign g1_old = g1_q[scan_group_q];
-  assign scan_new = b3_fs_q[scan_sel_b][scan_src_t];
+  // scan stage 1, the group's entry, selection and last state
+  logic                             fetch_q;
+  group_t                           fetch_group_q;
+  cpd_grp_entry_t                   fetch_entry_q;
+  logic                             fetch_sel_b_q;
+  g1_state_t                        fetch_old_q;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_q       <= 1'b0;
+      fetch_group_q <= '0;
+      fetch_entry_q <= '0;
+      fetch_sel_b_q <= 1'b0;
+      fetch_old_q   <= '0;
+    end else begin
+      fetch_q       <= scan_q;
+      fetch_group_q <= scan_group_q;
+      fetch_entry_q <= grp_i.grp[scan_group_q];
+      fetch_sel_b_q <= sel_b_fs_q[scan_group_q];
+      fetch_old_q   <= g1_q[scan_group_q];
+    end
+  end
+
+  // scan stage 2, add and source TUG-3s with their structure, error sum and RDI
+  cpd_grp_addr_t fetch_src;
+  tug3_t         fetch_add_t;
+  tug3_t         fetch_src_t;
+  logic          fetch_eq;
+
+  assign fetch_src = fetch_sel_b_q ? fetch_entry_q.b : fetch_entry_q.a;
+  assign fetch_add_t = tug3_index(fetch_entry_q.add.slot, fetch_entry_q.add.k);
+  assign fetch_src_t = tug3_index(fetch_src.slot, fetch_src.k);
+  assign fetch_eq    = fetch_entry_q.add.en && (fetch_entry_q.mode != TRIB_E1) &&
+      (grp_i.tug3[fetch_add_t].add == TUG3_TU3);
+
+  logic                        look_q;
+  group_t                      look_group_q;
+  cpd_trib_mode_e              look_mode_q;
+  logic                        look_add_en_q;
+  tug3_t                       look_add_t_q;
+  logic                        look_eq_q;
+  logic                        look_src_ok_q;
+  logic                        look_sel_b_q;
+  tug3_t                       look_src_t_q;
+  logic           [PEND_W-1:0] look_new_q;
+  logic                        look_rdi_q;
+  g1_state_t                   look_old_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      look_q        <= 1'b0;
+      look_group_q  <= '0;
+      look_mode_q   <= TRIB_E1;
+      look_add_en_q <= 1'b0;
+      look_add_t_q  <= '0;
+      look_eq_q     <= 1'b0;
+      look_src_ok_q <= 1'b0;
+      look_sel_b_q  <= 1'b0;
+      look_src_t_q  <= '0;
+      look_new_q    <= '0;
+      look_rdi_q    <= 1'b0;
+      look_old_q    <= '0;
+    end else begin
+      look_q <= fetch_q;
+      look_group_q <= fetch_group_q;
+      look_mode_q <= fetch_entry_q.mode;
+      look_add_en_q <= fetch_entry_q.add.en;
+      look_add_t_q <= fetch_add_t;
+      look_eq_q <= fetch_eq;
+      look_src_ok_q <= fetch_eq && fetch_src.en;
+      look_sel_b_q <= fetch_sel_b_q;
+      look_src_t_q <= fetch_src_t;
+      look_new_q <= b3_fs_q[fetch_sel_b_q][fetch_src_t];
+      look_rdi_q    <= fetch_sel_b_q ? vc3_def_b_i[fetch_src_t].rdi_tx : vc3_def_a_i[fetch_src_t].rdi_tx;
+      look_old_q <= fetch_old_q;
+    end
+  end
+
+  // scan stage 3, REI from the pending count
   // a new source or a newly equipped TU-3 starts from a clear count, so a switch never shows as errors
-  assign scan_clear = !g1_old.eq || (g1_old.add_t != scan_add_t) || (g1_old.mode != scan_entry.mode) ||
-      !g1_old.src_ok || (g1_old.src_b != scan_sel_b) || (g1_old.src_t != scan_src_t);
-  assign scan_pend = (scan_clear || !scan_src_ok) ? '0 : g1_old.pend + (scan_new - g1_old.seen);
-  assign scan_rei = (scan_pend > PEND_W'(8)) ? 4'd8 : 4'(scan_pend);
-  assign scan_rdi  = scan_src_ok && (scan_sel_b ? vc3_def_b_i[scan_src_t].rdi_tx :
-                                                  vc3_def_a_i[scan_src_t].rdi_tx);
+  logic              look_clear;
+  logic [PEND_W-1:0] look_pend;
+  logic [       3:0] look_rei;
+
+  assign look_clear = !look_old_q.eq || (look_old_q.add_t != look_add_t_q) ||
+      (look_old_q.mode != look_mode_q) || !look_old_q.src_ok || (look_old_q.src_b != look_sel_b_q) ||
+      (look_old_q.src_t != look_src_t_q);
+  assign look_pend = (look_clear || !look_src_ok_q) ? '0 : look_old_q.pend + (look_new_q - look_old_q.seen);
+  assign look_rei = (look_pend > PEND_W'(8)) ? 4'd8 : 4'(look_pend);
 
   // C-3 builder configuration and G1 fields per add TUG-3
   logic             [TUG3S-1:0]      c3_valid_q;
@@ -368,24 +426,24 @@ module cpd_mapper
       c3_mode_q  <= {TUG3S{TRIB_E1}};
       c3_rei_q   <= '0;
       c3_rdi_q   <= '0;
-    end else if (scan_q) begin
-      if (scan_group_q == '0) c3_valid_q <= '0;
-      if (scan_entry.add.en) begin
-        c3_valid_q[scan_add_t] <= 1'b1;
-        c3_group_q[scan_add_t] <= scan_group_q;
-        c3_mode_q[scan_add_t]  <= scan_entry.mode;
-        c3_rei_q[scan_add_t]   <= scan_rei;
-        c3_rdi_q[scan_add_t]   <= scan_rdi;
+    end else if (look_q) begin
+      if (look_group_q == '0) c3_valid_q <= '0;
+      if (look_add_en_q) begin
+        c3_valid_q[look_add_t_q] <= 1'b1;
+        c3_group_q[look_add_t_q] <= look_group_q;
+        c3_mode_q[look_add_t_q]  <= look_mode_q;
+        c3_rei_q[look_add_t_q]   <= look_rei;
+        c3_rdi_q[look_add_t_q]   <= look_src_ok_q && look_rdi_q;
       end
-      g1_q[scan_group_q] <= '{
-          eq: scan_eq,
-          add_t: scan_add_t,
-          mode: scan_entry.mode,
-          src_ok: scan_src_ok,
-          src_b: scan_sel_b,
-          src_t: scan_src_t,
-          seen: scan_new,
-          pend: scan_pend - PEND_W'(scan_rei)
+      g1_q[look_group_q] <= '{
+          eq: look_eq_q,
+          add_t: look_add_t_q,
+          mode: look_mode_q,
+          src_ok: look_src_ok_q,
+          src_b: look_sel_b_q,
+          src_t: look_src_t_q,
+          seen: look_new_q,
+          pend: look_pend - PEND_W'(look_rei)
       };
     end
   end
@@ -531,7 +589,7 @@ module cpd_mapper
   assert property (@(posedge clk) disable iff (!rst_n) c3_tu3 |-> (c3_beat.pos == e1_beat.pos));
 
   a_scan_ends_in_time :
-  assert property (@(posedge clk) disable iff (!rst_n) grp_take |-> !scan_q);
+  assert property (@(posedge clk) disable iff (!rst_n) grp_take |-> !(scan_q || fetch_q || look_q));
 
   a_outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

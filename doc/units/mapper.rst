@@ -370,8 +370,8 @@ count in every cycle.
      - Group 1 goes from E1 to E3 mode at frame 8 and back at frame 14, with the bus following the pass rule
        and the add table changing with the group table, beside a DS3 and 21 E1s. The E1s of group 1
        bit-exact before the change and again after their return, TUG-2 structure with NPI outside the E3
-       frames, the TU-3 with NDF and an all-ones VC-3 at the nominal rate in frame 8, and every E3 bit
-       from frame 9 once and in order
+       frames, the TU-3 with NDF and an all-ones VC-3 at the nominal rate in frame 8, every E3 bit from
+       frame 9 once and in order, and a 64-byte DS3 trace with ``j1_len64_i`` set
 
 The margin is the least distance of the store fill from empty and from full, in bits, over all data reads.
 The testbench works it out from the bytes it offered and the bits it demapped, using the read timing and the

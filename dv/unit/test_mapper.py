@@ -1455,6 +1455,16 @@ async def mapper_vc3_modes(dut):
     e3_table[1] = ("E3", grp_addr(0, 1), grp_addr(0, 1), 0)
     dut.grp_bits.value = grp_word(e1_table, [2])
 
+    # a 64-byte trace for the DS3
+    dut.j1_len64.value = 1
+    trace64 = [(0x20 + 3 * i) & 0x7F for i in range(64)]
+
+    def queue_trace(b):
+        for i, v in enumerate(trace64):
+            b.host_queue.append((1, TBL_VC3_J1_TX, 64 * 2 + i, v))
+    bench.at(300, queue_trace)
+    bench.commit_at.add(2 * FRAME + 100)
+
     def tables(table, tu3, mask):
         def act(b):
             dut.grp_bits.value = grp_word(table, tu3)
@@ -1519,6 +1529,9 @@ async def mapper_vc3_modes(dut):
                 errors.append(f"{name} frame {f}: pointer {tug[0]:#x} {tug[TUG3_COLS]:#x} {tug[2 * TUG3_COLS]:#x}")
             if tug[2 * TUG3_COLS + 1] != C2_ASYNC_C3:
                 errors.append(f"{name} frame {f}: C2 {tug[2 * TUG3_COLS + 1]:#x}")
+            want_j1 = (trace64[f % 64] if f > 2 else 0) if k == 2 else 0
+            if tug[1] != want_j1:
+                errors.append(f"{name} frame {f}: J1 {tug[1]:#x} expected {want_j1:#x}")
             if k == 1 and f == frames[0] and not first_vc3_ones(tug, kind):
                 errors.append(f"{name} frame {f}: first VC-3 not all-ones at the nominal rate")
             rx.frame(tug)

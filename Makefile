@@ -8,9 +8,6 @@ export TMPDIR := /tmp
 
 all: lint elab test
 
-# E3 and DS3 units with their own benches, not yet instantiated in cpd_top
-VC3_UNITS := cpd_mapper_group cpd_mapper_c3 cpd_lo_tu3 cpd_lo_vc3_mon cpd_desync_c3 cpd_desync_group
-
 lint: lint-verilator lint-slang
 
 lint-verilator:
@@ -20,10 +17,6 @@ lint-verilator:
 	  echo "verilator lint: $$b with the test harness"; \
 	  verilator --lint-only -Wall --timing --timescale 1ns/1ps --top-module cpd_tb_top rtl/cpd_lint.vlt \
 	    dv/tb/cpd_tb_top.vlt -f rtl/cpd_$$b.f dv/tb/cpd_tb_top.sv; \
-	  for u in $(VC3_UNITS); do \
-	    echo "verilator lint: $$b $$u"; \
-	    verilator --lint-only -Wall --top-module $$u rtl/cpd_lint.vlt -f rtl/cpd_$$b.f -f rtl/cpd_vc3.f; \
-	  done; \
 	done
 
 lint-slang:
@@ -32,20 +25,12 @@ lint-slang:
 	  slang --quiet --top cpd_top -f rtl/cpd_$$b.f; \
 	  echo "slang: $$b with the test harness"; \
 	  slang --quiet --timescale 1ns/1ps --top cpd_tb_top -f rtl/cpd_$$b.f dv/tb/cpd_tb_top.sv; \
-	  for u in $(VC3_UNITS); do \
-	    echo "slang: $$b $$u"; \
-	    slang --quiet --top $$u -f rtl/cpd_$$b.f -f rtl/cpd_vc3.f; \
-	  done; \
 	done
 
 elab:
 	@set -e; mkdir -p build/elab; for b in $(BUILDS); do \
 	  echo "yosys elab: $$b"; \
 	  yosys -q -l build/elab/$$b.log -c syn/elab.tcl -- $$b || { tail -30 build/elab/$$b.log; exit 1; }; \
-	  for u in $(VC3_UNITS); do \
-	    echo "yosys elab: $$b $$u"; \
-	    yosys -q -l build/elab/$$b-$$u.log -c syn/elab.tcl -- $$b $$u || { tail -30 build/elab/$$b-$$u.log; exit 1; }; \
-	  done; \
 	done
 
 # cases marked release take about an hour of CPU together, so CI leaves them to make test-release

@@ -31,6 +31,9 @@ rtl/hopath/cpd_msp_sel.sv
 rtl/hopath/cpd_vc4_xc.sv
 rtl/hopath/cpd_vc4_xc_group.sv
 rtl/mapper/cpd_mapper.sv
+rtl/mapper/cpd_mapper_group.sv
+rtl/mapper/cpd_mapper_c3_poh.sv
+rtl/mapper/cpd_mapper_c3.sv
 rtl/mapper/cpd_mapper_builder.sv
 rtl/mapper/cpd_mapper_ingress.sv
 rtl/mapper/cpd_mapper_locate.sv
@@ -40,12 +43,21 @@ rtl/lorx/cpd_lo_mon.sv
 rtl/lorx/cpd_lo_ptr.sv
 rtl/lorx/cpd_lo_rx.sv
 rtl/lorx/cpd_lo_track.sv
+rtl/lorx/cpd_lo_tu3_place.sv
+rtl/lorx/cpd_lo_tu3.sv
+rtl/lorx/cpd_lo_vc3_mon.sv
+rtl/lorx/cpd_lo_vc3.sv
+rtl/vc12xc/cpd_grp_sncp.sv
+rtl/vc12xc/cpd_grp_tables.sv
 rtl/vc12xc/cpd_sncp_sel.sv
 rtl/vc12xc/cpd_vc12_xc.sv
 rtl/desync/cpd_desync.sv
 rtl/desync/cpd_desync_destuff.sv
 rtl/desync/cpd_desync_egress.sv
 rtl/desync/cpd_desync_loop.sv
+rtl/desync/cpd_desync_c3.sv
+rtl/desync/cpd_desync_gloop.sv
+rtl/desync/cpd_desync_group.sv
 rtl/txsoh/cpd_tx_soh.sv
 rtl/txsoh/cpd_tx_timing.sv
 rtl/host/cpd_cfg_cdc.sv

@@ -1,10 +1,8 @@
-# elaborate one build, or one unit of the E3 and DS3 list, and fail on latches, loops, undriven or multiply
-# driven nets
+# elaborate one build, or one unit of it, and fail on latches, loops, undriven or multiply driven nets
 set build [lindex $argv 0]
 if {$build eq "large"} { set n 16 } else { set n 1 }
 set top [expr {[llength $argv] > 1 ? [lindex $argv 1] : "cpd_top"}]
 set lists [list "rtl/cpd_${build}.f"]
-if {$top ne "cpd_top"} { lappend lists "rtl/cpd_vc3.f" }
 
 set files {}
 foreach list $lists {

@@ -155,6 +155,13 @@ def test_sink_and_counts_on_a_model_drop():
     with pytest.raises(AssertionError):
         vc3_sim.check_frame_for_frame(reads, model, "model")
 
+    # a counter that lags the model's first VC-3 reads its starting count until then
+    late = [int(model[max(i - 3, 0)]) for i in range(36)]
+    assert vc3_sim.check_frame_for_frame(late, model, "model") < 0
+    late[1] += 1
+    with pytest.raises(AssertionError):
+        vc3_sim.check_frame_for_frame(late, model, "model")
+
     # egress by the rule from ideal stamps, found by the sink in a capture
     timebase = GroupTimeBase("DS3", 1, 11)
     bus = GroupBus(1, slot_origin=5)

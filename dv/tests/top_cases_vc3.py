@@ -33,6 +33,7 @@ E1_GROUP = 2
 E1S = list(range(21 * E1_GROUP, 21 * E1_GROUP + 21))
 TRACES = {0: trace_frame("CPD E3 G0"), 1: trace_frame("CPD DS3 G1")}
 LINE_POINTERS = {0: 300, 1: 10}
+PARSED_FROM = 6
 
 
 def tributary_ppm():
@@ -48,6 +49,9 @@ def e1_group_sources(seed, ppm):
 
 
 async def configure(h, host, add=True, drop=True, traces=True):
+    # The model parser takes the AU-4 pointer at its third frame and may drop a partial first record, so the
+    # commit waits for six captured frames to keep the frame in which a TU-3 appears among the parsed ones.
+    await h.run_frames(max(PARSED_FROM - len(h.tx_frames), 0))
     mask_groups(h.dut, GROUPS)
     for g, mode in GROUPS.items():
         await set_up_group(host, g, mode, add=add, drop=drop, trace=TRACES[g] if traces and add else None)

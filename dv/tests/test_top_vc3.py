@@ -94,8 +94,9 @@ def test_add_checks_pass_the_model_tu3_and_catch_faults():
     source = E1Source(7, 20)
 
     # the add side as specified, each whole VC-3 in its own frame behind the pointer 595
-    def add_side():
+    def add_side(phase=0):
         vc3 = Vc3Source(C3Builder(E3, source), j1_text="CPD E3 G0")
+        vc3.number = phase
         frames = [np.zeros((9, 86), np.uint8) for _ in range(3)]
         for number in range(30):
             tug3 = np.zeros((9, 86), np.uint8)
@@ -104,9 +105,9 @@ def test_add_checks_pass_the_model_tu3_and_catch_faults():
             frames.append(tug3)
         return [f.reshape(-1) for f in frames]
 
-    def receiver(fault=None):
+    def receiver(fault=None, phase=0):
         r = vc3_sim.RecordingReceiver(E3, expected_j1=trace)
-        for number, tug3 in enumerate(add_side()):
+        for number, tug3 in enumerate(add_side(phase)):
             tug3 = tug3.copy()
             if fault is not None and number == 12:
                 tug3[fault] ^= 0x01
@@ -127,6 +128,14 @@ def test_add_checks_pass_the_model_tu3_and_catch_faults():
     for fault in (2 * 86, 5 * 86, 1 * 86 + 1, 3 * 86 + 1, 6 * 86 + 1, 0, 7 * 86 + 40):
         with pytest.raises(AssertionError):
             vc3_sim.check_add_tu3(receiver(fault), "model", trace, g1=[0] * 33)
+
+    # a J1 out of turn, with the next B3 kept right, and a run that starts on a repeated trace byte
+    bad = receiver()
+    bad.tug3s[9][0, 1] ^= 0x01
+    bad.tug3s[10][1, 1] ^= 0x01
+    with pytest.raises(AssertionError):
+        vc3_sim.check_add_tu3(bad, "model", trace, g1=[0] * 33)
+    assert vc3_sim.check_add_tu3(receiver(phase=trace.index(b" G0")), "model", trace) == 3
 
 
 def test_sink_and_counts_on_a_model_drop():
@@ -154,6 +163,13 @@ def test_sink_and_counts_on_a_model_drop():
     reads[30] += 1
     with pytest.raises(AssertionError):
         vc3_sim.check_frame_for_frame(reads, model, "model")
+
+    # reads that start before the model's first VC-3 see its count before that VC-3
+    early = [0, 0, 0] + [int(model[i]) for i in range(model.size)]
+    assert vc3_sim.check_frame_for_frame(early, model, "model") in (-4, -3)
+    early[1] = 1
+    with pytest.raises(AssertionError):
+        vc3_sim.check_frame_for_frame(early, model, "model")
 
     # egress by the rule from ideal stamps, found by the sink in a capture
     timebase = GroupTimeBase("DS3", 1, 11)

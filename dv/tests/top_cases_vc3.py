@@ -199,7 +199,9 @@ async def drop_path(dut):
     h.play_line("e", lines["e"][0], BitShifter(5))
     for g, name in GROUPS.items():
         await expect_trace_lanes(host, g, name)
+    # the model parser takes three frames to acquire the add AU-4, so the TU-3 must appear after them
     h.start_capture()
+    await h.run_frames(4)
     await configure(h, host, add=True, drop=True)
     start = h.cycle()
     counters = Vc3Counters(host, [(lane, t) for lane in (0, 1) for t in GROUPS])

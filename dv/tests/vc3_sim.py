@@ -254,10 +254,10 @@ def check_add_tu3(receiver, name, trace, g1=None):
             assert vc3[3, 0] == g1[first + index], f"{where}: G1 0x{vc3[3, 0]:02x}, expected 0x{g1[first + index]:02x}"
 
     # the trace repeats from wherever the frame count stood
+    # a trace byte can recur, so the phase is the one that fits the whole run
     j1 = bytes(int(v[0, 0]) for v in vc3s)
-    phase = next((p for p in range(len(trace)) if trace[p] == j1[0]), None)
-    expected = bytes(trace[(phase + i) % len(trace)] for i in range(len(j1))) if phase is not None else None
-    assert j1 == expected, f"{name}: J1 bytes {j1[:20].hex()} are not the written trace {trace.hex()} in turn"
+    turns = [bytes(trace[(phase + i) % len(trace)] for i in range(len(j1))) for phase in range(len(trace))]
+    assert j1 in turns, f"{name}: J1 bytes {j1[:20].hex()} are not the written trace {trace.hex()} in turn"
     assert receiver.interp.state == "NORM" and receiver.interp.offset == 595, (
         f"{name}: model interpreter {receiver.interp.state} at {receiver.interp.offset}")
     b3 = [e for e in receiver.monitor.b3_errors[1:] if e is not None]
@@ -334,7 +334,8 @@ def check_frame_for_frame(reads, model, name):
     """Each read equals the model's running count after some VC-3, one VC-3 further per read, give or take one.
 
     reads are the block's counts read once a frame, and model the model's running count after each VC-3
-    (model[0] before the first). A read that falls on the counter's update may see either neighbour.
+    (model[0] before the first). A read that falls on the counter's update may see either neighbour. Reads
+    taken before the model's first VC-3 arrived, while the line was still being acquired, must equal model[0].
     """
     reads = np.asarray(reads, np.int64)
     assert reads.size, f"{name}: no reads"
@@ -344,7 +345,7 @@ def check_frame_for_frame(reads, model, name):
         index = offset + np.arange(reads.size)
         ok = True
         for j, value in enumerate(reads):
-            near = [model[i] for i in (index[j], index[j] + 1) if 0 <= i < model.size]
+            near = [model[max(i, 0)] for i in (index[j], index[j] + 1) if i < model.size]
             if value not in near:
                 ok = False
                 break

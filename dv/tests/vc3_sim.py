@@ -254,7 +254,7 @@ def check_add_tu3(receiver, name, trace, g1=None):
             assert vc3[3, 0] == g1[first + index], f"{where}: G1 0x{vc3[3, 0]:02x}, expected 0x{g1[first + index]:02x}"
 
     # the trace repeats from wherever the frame count stood
-    # a trace byte can recur, so the phase is the one that fits the whole run
+    # trace bytes recur, and only the whole run fixes the phase
     j1 = bytes(int(v[0, 0]) for v in vc3s)
     turns = [bytes(trace[(phase + i) % len(trace)] for i in range(len(j1))) for phase in range(len(trace))]
     assert j1 in turns, f"{name}: J1 bytes {j1[:20].hex()} are not the written trace {trace.hex()} in turn"

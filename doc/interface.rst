@@ -470,8 +470,6 @@ The register map, the configuration commit and the indirect table access port ar
 E3 and DS3 tributaries
 ----------------------
 
-The block's RTL does not yet contain the E3 and DS3 modes that this section specifies.
-
 Each group of 21 consecutive bus slots can carry one E3 (34,368 kbit/s) or one DS3 (44,736 kbit/s) in place of
 its 21 E1s. The tributary is mapped asynchronously into a C-3 and carried as a VC-3 in a TU-3, which fills one
 TUG-3 of a VC-4, as given in ITU-T G.707, Network node interface for the synchronous digital hierarchy (SDH).

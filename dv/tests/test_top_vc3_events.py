@@ -20,6 +20,7 @@ CASES = [
     ("sncp_timers", 180),
     ("sncp_group_command", 170),
     ("msp_forced_switch", 120),
+    ("msp_line_los", 120),
 ]
 
 

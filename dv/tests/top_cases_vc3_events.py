@@ -621,7 +621,7 @@ async def sncp_group_command(dut):
 
 # MSP with VC-3s in the moved VC-4
 
-def msp_hit_faults(cycles, data, west, east, switch, frames, name):
+def msp_hit_faults(cycles, data, west, east, switch, frames, name, declared=None):
     """Faults of the hit rule for one group: old line's bytes only up to 3 x 63 x N cycles after the switch,
     all-ones until the new line's bytes, in order, within 8 frames; nothing of the old line after that."""
     limit = (frames + 60) * MAPPINGS[name].capacity[1]
@@ -643,8 +643,10 @@ def msp_hit_faults(cycles, data, west, east, switch, frames, name):
     if not after:
         faults.append("no byte of the new line after the switch")
         return faults, old, new
-    if after[0][0] > switch + 8 * FC:
-        faults.append(f"new line's bytes from {(after[0][0] - switch) / FC:.2f} frames after the switch")
+    origin = switch if declared is None else declared
+    if after[0][0] > origin + 8 * FC:
+        faults.append(f"new line's bytes from {(after[0][0] - origin) / FC:.2f} frames after the "
+                      f"{'switch' if declared is None else 'LOS was declared'}")
     if len(after) > 1:
         faults.append(f"new line's bytes not in order after the switch: {after}")
     for run in new:
@@ -655,45 +657,65 @@ def msp_hit_faults(cycles, data, west, east, switch, frames, name):
     return faults, old, new
 
 
-@cocotb.test()
-async def msp_forced_switch(dut):
-    """Forced MSP switch with the E3 and DS3 in the moved VC-4; the hit rule on both groups."""
+async def msp_case(dut, defect):
     h, apb, host, times, lines, start = await drop_bring_up(dut, 59, rx_w_ppm=7.0, rx_e_ppm=-7.0, east_seed=61)
     for g in GROUPS:
         await sncp_command(host, g, SNCP_LOCKOUT)
     await msp_on_copy_a(apb, host)
     await h.run_frames(50)
     assert not (await apb.read(regs.GLOBAL_STS)) & GLOBAL_MSP_EAST, "MSP already on east"
-    await apb.write(regs.MSP, 1 | MSP_FORCE_PROTECTION << 4)
-    await host.commit(wait=False)
+    if defect == "forced":
+        await apb.write(regs.MSP, 1 | MSP_FORCE_PROTECTION << 4)
+        await host.commit(wait=False)
+    else:
+        lines["w"].builder.los = True
+    queued = h.cycle()
 
     async def watch():
         words = [await status_word(host, 0, g) & (STS_AIS | STS_HIT) for g in GROUPS]
-        return (await apb.read(regs.GLOBAL_STS) & GLOBAL_MSP_EAST,) + tuple(words)
+        los = await apb.read(regs.line_sts(0)) & regs.LINE_LOS
+        return (await apb.read(regs.GLOBAL_STS) & GLOBAL_MSP_EAST,) + tuple(words) + (los,)
 
     trail = await poll(h, watch, 12 * FC, step=FC // 16)
     seen = first(trail, lambda v: v[0])
     assert seen is not None, "MSP did not move to east"
     switch = switch_instant(dut, seen)
+    declared = None
+    if defect == "los":
+        declared = first(trail, lambda v: v[3])
+        assert declared is not None and declared <= seen, "MSP moved before LOS was seen on the west line"
+        assert switch - declared <= FC + FC // 16, f"MSP moved {(switch - declared) / FC:.2f} frames after LOS"
     await h.run_frames(10)
     h.stop()
-    dut._log.info(f"status (frames from the switch, (east, E3 word 0, DS3 word 0)): "
-                  f"{[((c - switch) / FC, v) for c, v in trail]}")
+    dut._log.info(f"{defect}: MSP moved {(switch - queued) / FC:.2f} frames after the request, status (frames "
+                  f"from the switch, (east, E3 word 0, DS3 word 0, LOS)): {[((c - switch) / FC, v) for c, v in trail]}")
 
     faults = []
     for g, name in GROUPS.items():
         hit = first(trail, lambda v: v[1 + g] & STS_HIT)
-        ais = first(trail, lambda v: v[1 + g] & STS_AIS)
+        ais = first(trail, lambda v: v[1 + g] & STS_AIS, switch)
         if hit is None:
             faults.append(f"{name} group {g}: MSP hit bit never read")
-        if ais is not None:
+        if ais is not None and defect == "forced":
             faults.append(f"{name} group {g}: TU-3 AIS shown to the host at cycle {ais}")
         sink = egress_of(h, g, lines, times, start)
         cycles, data, _ = sink.arrays()
         found, old, new = msp_hit_faults(cycles, data, lines["w"].sources[g], lines["e"].sources[g], switch, 80,
-                                         name)
+                                         name, declared)
         dut._log.info(f"{name} group {g}: old line runs {old}, new line runs {new}")
         faults += [f"{name} group {g}: {f}" for f in found]
     for fault in faults:
         dut._log.info(fault)
     assert not faults, f"{len(faults)} faults, first {faults[0]}"
+
+
+@cocotb.test()
+async def msp_forced_switch(dut):
+    """Forced MSP switch with the E3 and DS3 in the moved VC-4; the hit rule on both groups."""
+    await msp_case(dut, "forced")
+
+
+@cocotb.test()
+async def msp_line_los(dut):
+    """MSP switch on LOS of the working line, with the E3 and DS3 in the moved VC-4."""
+    await msp_case(dut, "los")

@@ -251,3 +251,18 @@ def test_event_egress_checker():
         cycles, data = _event_capture(source, pieces, 90 * fc)
         with pytest.raises(AssertionError, match=reason):
             events.check_event_egress(_Records(cycles, data), source, 30, marks, spans, "model")
+
+
+@pytest.mark.parametrize("name, pointer", [("E3", 300), ("DS3", 10)])
+def test_line_offset_steps_on_the_model(name, pointer):
+    ptp, step = events.model_line_offset(name, pointer, 20.0, 300)
+    assert step <= 0.125, step
+
+
+@pytest.mark.xfail(strict=True, reason="with the AU-4 credit the leak returns each generator adjustment at a fixed "
+                   "1/16 UI per half frame against the line's steady drift, which the bit-exact loop shows as 1 to 2 "
+                   "UI p-p over 32 frames at a 20 ppm line offset")
+@pytest.mark.parametrize("name, pointer, line_ppm", [("E3", 300, 20.0), ("E3", 300, -20.0)])
+def test_line_offset_jitter_on_the_model(name, pointer, line_ppm):
+    ptp, _ = events.model_line_offset(name, pointer, line_ppm, 300)
+    assert ptp <= 0.25, ptp

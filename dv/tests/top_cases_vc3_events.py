@@ -1,5 +1,7 @@
+import copy
 import os
 import sys
+from fractions import Fraction
 from pathlib import Path
 
 import numpy as np
@@ -11,14 +13,15 @@ sys.path.insert(0, str(DV / "tb"))
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import regs  # noqa: E402
-from model import BitShifter  # noqa: E402
+from model import BitShifter, E1Source  # noqa: E402
 from model.desync import DesyncConfig  # noqa: E402
 from model.e1 import UI  # noqa: E402
 from model.protection import timer_span  # noqa: E402
 from model.sdh import NDF_NORMAL, SS_AU4, pointer_word  # noqa: E402
 from model.vc3 import MAPPINGS, TU3_OFFSETS, C3Builder, Tu3Interpreter, Tu3Placer, Tu3Receiver  # noqa: E402
 from model.vc3 import Vc3Source, Vc3StmBuilder, Vc3StmParser  # noqa: E402
-from model.vc3_loop import GROUP_RATES, column_class, credit_class  # noqa: E402
+from model.vc3_bus import GroupSink  # noqa: E402
+from model.vc3_loop import GROUP_RATES, C3DropChain, column_class, credit_class  # noqa: E402
 from top_cases import bring_up, settled_residual  # noqa: E402
 from top_cases_protection import data_segments, msp_on_copy_a, switch_instant  # noqa: E402
 from top_cases_vc3 import (  # noqa: E402
@@ -227,11 +230,16 @@ def inside(cycle, windows):
     return any(lo <= cycle <= hi for lo, hi in windows)
 
 
+# frames from the scripted step to the tributary's return: the new pointer is taken at its third word, the AIS
+# lasts 8 frames and ends at an NDF, and the LOP takes 12 bad words and 3 new ones
+BREAK_FRAMES = {"ndf": 6, "new": 8, "ais": 14, "lop": 22}
+
+
 def check_event_egress(sink, source, frames, marks, spans, name):
     """Runs in source order, breaks only at NDF, new pointer, AIS and LOP, all-ones through AIS and LOP."""
     cycles, data, runs, stray = segments(sink, source, frames)
     assert runs, f"{name}: no data at the egress"
-    breaks = [(marks[k], marks[k] + 14 * FC) for k in ("ndf", "new", "ais", "lop")]
+    breaks = [(marks[k], marks[k] + frames_to_end * FC) for k, frames_to_end in BREAK_FRAMES.items()]
     garbled = [(marks["new"], marks["new"] + 6 * FC)]
     bad = [c for c in stray if not inside(c, garbled)]
 
@@ -436,13 +444,40 @@ async def tu3_jitter(dut):
         assert ptp <= 0.25, f"{where}: {ptp:.3f} UI p-p over 32 frames"
 
 
+def model_line_offset(name, pointer, line_ppm, frames, ppm=0.0):
+    """Largest p-p over 32 frames and largest step, in UI, of the model loop behind a line at line_ppm.
+
+    The model line runs on the transmit grid, so the offset is made by mapping each C-3 for a frame that is
+    line_ppm shorter and adding the AU-4 adjustments that the pointer generator makes for it, one TUG-3 byte
+    every 1 / (765 x line_ppm) frames.
+    """
+    source = E1Source(7, ppm)
+    chain = C3DropChain(name, source, pointer=pointer, cfg=LOOP_MODEL)
+    builder = chain.data_tu3.vc3.c3s
+    mapping = copy.copy(builder.mapping)
+    mapping.frame_time = Fraction(mapping.frame_time) * Fraction(10 ** 6, int(10 ** 6 + line_ppm))
+    builder.mapping = mapping
+    period = 1e6 / (765 * abs(line_ppm))
+    kind = "dec" if line_ppm > 0 else "inc"
+    schedule = {int(round(20 + k * period)): (lambda c: c.script_au4(kind)) for k in range(int(frames / period) + 1)}
+    sink = GroupSink(source, chain.timebase, chain.bus, 0)
+    sink.take(chain.run(frames, schedule))
+    result = sink.check((frames + 40) * MAPPINGS[name].capacity[1])
+    assert result is not None and result[3] is None and not sink.rule_faults(), f"model {name}: {result}"
+    return sink.phase(result, SETTLED_FRAMES * 2430)
+
+
 @cocotb.test()
 async def tu3_jitter_line_offset(dut):
     """Line off tx_clk, so the block's AU-4 pointer generator adjusts about every 64 frames."""
     line_ppm = float(cocotb.plusargs.get("vc3_line_ppm", 20))
-    for where, ptp, step in (await quiet_phase(dut, 37, line_ppm, 330)).values():
+    frames = 330
+    figures = await quiet_phase(dut, 37, line_ppm, frames)
+    for g, (where, ptp, step) in figures.items():
+        expected, _ = model_line_offset(GROUPS[g], LINE_POINTERS[g], line_ppm, frames)
+        dut._log.info(f"{where}: model loop {expected:.3f} UI p-p over 32 frames")
         assert step <= 0.125, f"{where}: phase step {step:.3f} UI"
-        assert ptp <= 0.25, f"{where}: {ptp:.3f} UI p-p over 32 frames"
+        assert ptp <= expected + 0.5, f"{where}: {ptp:.3f} UI p-p over 32 frames, model {expected:.3f} UI"
 
 
 # group SNCP

@@ -222,8 +222,13 @@ def segments(sink, source, frames):
     cycles, data, _ = sink.arrays()
     mapping = MAPPINGS[GROUPS[sink.group]]
     runs, stray = data_segments(data, source, limit=(frames + 60) * mapping.capacity[1])
-    return cycles, data, [(int(cycles[a]), int(cycles[b - 1]), at, bits) for a, b, at, bits in runs], \
+    return cycles, data, [(int(cycles[a]), int(cycles[b - 1]), at, bits, a, b) for a, b, at, bits in runs], \
         [int(cycles[i]) for i in stray]
+
+
+def discontinuity(before, after):
+    """Source bits skipped (or repeated, if negative) from one run to the next, beyond the bytes between them."""
+    return after[2] - (before[2] + before[3]) - 8 * (after[4] - before[5])
 
 
 def inside(cycle, windows):
@@ -345,7 +350,8 @@ async def tu3_pointer_events(dut):
         for state in (1, 2):
             assert any(s[0] == state for s in trail), f"{where}: state {state} never read"
 
-        spans = defect_spans(reads[(0, g)], STS_AIS | STS_LOP)
+        # the TU-3 shows AIS from the structure change until its first pointer, ahead of the script
+        spans = [s for s in defect_spans(reads[(0, g)], STS_AIS | STS_LOP) if s[0] >= marks["inc"]]
         assert len(spans) == 2, f"{where}: AIS or LOP spans {spans}, expected the AIS and the LOP"
         sink = egress_of(h, g, lines, times, start)
         runs = check_event_egress(sink, west.sources[g], frames, marks, spans, f"{name} group {g}")
@@ -507,7 +513,7 @@ def check_handover(sink, source, frames, declared, name, slack_bits):
     assert 1 <= len(runs) <= 2, f"{name}: {len(runs)} runs, at most one discontinuity expected: {runs}"
     resumed = runs[-1]
     if len(runs) == 2:
-        gap = resumed[2] - (runs[0][2] + runs[0][3])
+        gap = discontinuity(runs[0], resumed)
         assert abs(gap) <= slack_bits, f"{name}: {gap:+d} bits at the hand-over, copies differ by less"
         assert resumed[0] <= declared + 8 * FC, (
             f"{name}: resumed {(resumed[0] - declared) / FC:.2f} frames after the defect was declared")
@@ -650,7 +656,7 @@ async def sncp_group_command(dut):
         assert not stray, f"{name} group {g}: {len(stray)} egress bytes neither all-ones nor in order"
         assert len(runs) <= (3 if g == 0 else 1), f"{name} group {g}: runs {runs}"
         for before, after in zip(runs, runs[1:]):
-            gap = after[2] - (before[2] + before[3])
+            gap = discontinuity(before, after)
             assert abs(gap) <= MAPPINGS[name].fixed_bits, f"{name} group {g}: {gap:+d} bits at a hand-over"
 
 

@@ -4,7 +4,7 @@ from pathlib import Path
 
 import numpy as np
 import cocotb
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
 DV = Path(__file__).resolve().parents[1]
 sys.path.insert(0, str(DV))
@@ -20,6 +20,7 @@ from model.vc3_tables import (  # noqa: E402
     tug3_word,
 )
 from top_cases import bring_up, idle_cycles, tx_frame_start  # noqa: E402
+from vc3_sim import mask_groups  # noqa: E402
 
 N = int(os.environ.get("CPD_N", "1"))
 GEO = Geometry(N)
@@ -71,9 +72,39 @@ class Tables:
         self.apb = apb
         self.host = host
         self.model = model
+        self.leaving = set()
+
+    def group_modes(self):
+        """Groups in E3 or DS3 mode in the shadow bank."""
+        return {g for g, word in enumerate(self.model.group) if word & 3 != TRIB_E1}
+
+    def mask(self):
+        """Egress slots left out of the E1 stamp-lead check of the harness.
+
+        A group is masked from the write that takes it out of E1 mode, and after it returns to E1 mode until
+        two frames after the next commit, because its old mode stays on the egress bus up to the flip.
+        """
+        mask_groups(self.apb.tb, self.group_modes() | self.leaving)
+
+    async def unmask_later(self):
+        settled = set(self.leaving)
+        await ClockCycles(self.apb.tb.tx_clk, 2 * FC)
+        self.leaving -= settled - self.group_modes()
+        self.mask()
+
+    def committed(self):
+        cocotb.start_soon(self.unmask_later())
+
+    def reset(self):
+        self.model.reset()
+        self.leaving = set()
+        self.mask()
 
     async def write(self, table, index, value, accept, what):
+        before = self.group_modes()
         assert self.model.write(table, index, value) == accept, f"model disagrees with the case: {what}"
+        self.leaving |= before - self.group_modes()
+        self.mask()
         accepted = await self.host.table_write(table, index, value)
         assert accepted == accept, f"{what}: {'accepted' if accepted else 'refused'}"
         await self.apb.read(regs.TBL_RDATA, expect_error=not accept)
@@ -140,7 +171,7 @@ def parse_tug3s(h, port="w"):
     return [(first + record * FC, tug3) for record, tug3 in parser.tug3]
 
 
-async def commit_mid_frame(h, apb, origin, phase=0.5):
+async def commit_mid_frame(h, apb, origin, tables, phase=0.5):
     """Commit half a frame away from any transmit frame start, so its flip frame is known."""
     target = origin + ((h.cycle() - origin) // FC + 1) * FC + int(phase * FC)
     await h.cycles(target - h.cycle())
@@ -148,6 +179,7 @@ async def commit_mid_frame(h, apb, origin, phase=0.5):
     await apb.write(regs.COMMIT, 1)
     for _ in range(100000):
         if not (await apb.read(regs.COMMIT)) & 1:
+            tables.committed()
             return cycle
     raise AssertionError("commit still pending")
 
@@ -363,7 +395,7 @@ async def group_refusals(dut):
 
     # the looped copies show the active drop structure in TBL_VC3_STS
     async def commit():
-        generations.commit(await commit_mid_frame(h, apb, origin), model)
+        generations.commit(await commit_mid_frame(h, apb, origin, tables), model)
         await h.run_frames(3)
         for lane in (0, 1):
             for t in range(TUG3S):
@@ -403,7 +435,7 @@ async def group_commit(dut):
         assert value == trace[byte], f"J1 TX shadow byte {byte} reads 0x{value:x}"
     await tables.compare("written, not committed", e1s=range(21, 42))
     await h.run_frames(2)
-    generations.commit(await commit_mid_frame(h, apb, origin), model, traces=traces)
+    generations.commit(await commit_mid_frame(h, apb, origin, tables), model, traces=traces)
     await tables.compare("committed", e1s=range(21, 42))
     await h.run_frames(18)
 
@@ -412,7 +444,7 @@ async def group_commit(dut):
     assert await apb.read(regs.CFG_ACTIVE + VC3) == 0, "VC3 active before the commit"
     await tables.free_tug3(0, sides=(0,))
     await h.run_frames(2)
-    generations.commit(await commit_mid_frame(h, apb, origin), model, trace_len=64, traces=traces)
+    generations.commit(await commit_mid_frame(h, apb, origin, tables), model, trace_len=64, traces=traces)
     assert await apb.read(regs.CFG_ACTIVE + VC3) == 1, "VC3 active after the commit"
     await h.run_frames(20)
 
@@ -440,7 +472,7 @@ async def group_commit(dut):
         pass
     await tables.compare("held write in the shadow bank")
     await h.run_frames(3)
-    generations.commit(await commit_mid_frame(h, apb, origin), model, trace_len=64, traces=traces)
+    generations.commit(await commit_mid_frame(h, apb, origin, tables), model, trace_len=64, traces=traces)
     await h.run_frames(4)
     h.stop()
     counts = check_tu3_frames(parse_tug3s(h), generations, "tx_w")
@@ -463,7 +495,7 @@ async def loop_groups(h, apb, host, tables, origin, lo=LO_RESET):
     await tables.write(TBL_GROUP, 1, group_word(TRIB_DS3, a1, b=a1), True, "group 1 DS3")
     if lo != LO_RESET:
         await apb.write(regs.LO, lo)
-    return await commit_mid_frame(h, apb, origin)
+    return await commit_mid_frame(h, apb, origin, tables)
 
 
 @cocotb.test()
@@ -568,12 +600,13 @@ async def group_tx_reset(dut):
     await tables.e3_setup(2, mode=TRIB_DS3, sides=(0, 2))
     assert await host.table_write(TBL_VC3_J1_TX, 5, 0x33), "J1 TX write refused"
     await apb.write(VC3, 1)
-    await commit_mid_frame(h, apb, origin)
+    await commit_mid_frame(h, apb, origin, tables)
     await h.run_frames(3)
     h.stop()
 
     for attempt, value in enumerate((None, group_word(TRIB_DS3))):
         dut.tx_rst_n.value = 0
+        mask_groups(dut, ())
         await idle_cycles(h, FC)
         assert int(dut.trib_time_e3.value) == 0 and int(dut.trib_time_ds3.value) == 0, "group time bases in reset"
         waited, rdata, slverr = await first_cycle_access(h, apb, TBL_GROUP, 0, value)
@@ -582,7 +615,7 @@ async def group_tx_reset(dut):
         assert waited >= 63 * N, f"first access {attempt} done {waited} cycles after the reset, before the clear"
         if value is None:
             assert rdata == 0, f"group 0 reads 0x{rdata:x} after the transmit reset"
-        model.reset()
+        tables.reset()
     model.write(TBL_GROUP, 0, group_word(TRIB_DS3))
     await tables.compare("after the transmit reset", e1s=range(63 * N))
     assert await host.table_read(TBL_VC3_J1_TX, 5) == 0, "J1 TX kept across the transmit reset"
@@ -686,18 +719,18 @@ async def group_sncp_command(dut):
     assert await host.table_write(regs.TBL_SNCP_CMD, 21 * g, SNCP_LOCKOUT), "lockout refused"
     await sncp_view(h, host, g, "DS3 group, lockout", SNCP_LOCKOUT, False, False)
     await tables.write(TBL_GROUP, g, group_word(TRIB_E3, a1, b=a1), True, "group 1 to E3")
-    await commit_mid_frame(h, apb, origin)
+    await commit_mid_frame(h, apb, origin, tables)
     await sncp_view(h, host, g, "E3 group, lockout kept", SNCP_LOCKOUT, False, False)
     assert await host.table_write(regs.TBL_SNCP_CMD, 21 * g, SNCP_CLEAR), "clear refused"
     await sncp_view(h, host, g, "E3 group, cleared", SNCP_CLEAR, True, False)
     assert await host.table_write(regs.TBL_SNCP_CMD, 21 * g, SNCP_LOCKOUT), "second lockout refused"
     await sncp_view(h, host, g, "E3 group, second lockout", SNCP_LOCKOUT, False, False)
     await tables.write(TBL_GROUP, g, group_word(TRIB_E1, a1, b=a1), True, "group 1 to E1 mode")
-    await commit_mid_frame(h, apb, origin)
+    await commit_mid_frame(h, apb, origin, tables)
     await sncp_view(h, host, g, "E1 21 after the group left E3 mode", SNCP_LOCKOUT, False, True)
     assert await host.table_write(regs.TBL_SNCP_CMD, 21 * g, SNCP_CLEAR), "clear of E1 21 refused"
     await tables.write(TBL_GROUP, g, group_word(TRIB_DS3, a1, b=a1), True, "group 1 back to DS3")
-    await commit_mid_frame(h, apb, origin)
+    await commit_mid_frame(h, apb, origin, tables)
     await sncp_view(h, host, g, "DS3 group after E1 mode", SNCP_CLEAR, True, False)
 
 

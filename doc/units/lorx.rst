@@ -604,6 +604,7 @@ TUG-3, which restarts its acceptance when the selection changes, and copies the 
 64-byte register in 64 cycles, starting over if a new trace is accepted meanwhile. The read then returns
 byte 0 of the copy, and reads of bytes 1 to 63 of that TUG-3 return the copy until byte 0 is read again. A
 read of any other byte returns the live accepted trace of the selected TUG-3 and zero for any other TUG-3.
+Bytes beyond the accepted length, and every byte of a TUG-3 with no accepted trace, read as zero in both cases.
 Software that polls several TU-3s must therefore read byte 0 of one of them, wait three trace periods (48 or
 192 frames) and read byte 0 again.
 

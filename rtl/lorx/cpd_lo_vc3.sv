@@ -30,6 +30,7 @@ module cpd_lo_vc3
 
   localparam int unsigned TRACE_W = 6;
   localparam int unsigned TRACE_LEN = 64;
+  localparam int unsigned SHORT_LEN = 16;
   localparam int unsigned EXP_W = TUG3_W + TRACE_W;
   localparam int unsigned EXP_DEPTH = TUG3S * TRACE_LEN;
   localparam int unsigned BLOCK_W = 7;
@@ -621,9 +622,15 @@ module cpd_lo_vc3
             end
             SRC_EXP: rsp.rdata <= REG_DATA_W'(exp_rdata[~bank]);
             SRC_TRACE: begin
-              if (host_live) rsp.rdata <= REG_DATA_W'({trace_long, trace_valid, trace_byte});
+              if (host_live && trace_valid && (trace_long || host_byte < TRACE_W'(SHORT_LEN))) begin
+                rsp.rdata <= REG_DATA_W'({trace_long, trace_valid, trace_byte});
+              end
             end
-            default: rsp.rdata <= REG_DATA_W'({fixed_long, fixed_valid, fixed[host_byte]});
+            default: begin
+              if (fixed_valid && (fixed_long || host_byte < TRACE_W'(SHORT_LEN))) begin
+                rsp.rdata <= REG_DATA_W'({fixed_long, fixed_valid, fixed[host_byte]});
+              end
+            end
           endcase
           host_state <= HOST_DONE;
         end

@@ -76,7 +76,7 @@ class Tables:
 
     def group_modes(self):
         """Groups in E3 or DS3 mode in the shadow bank."""
-        return {g for g, word in enumerate(self.model.group) if word & 3 != TRIB_E1}
+        return {g for g, word in enumerate(self.model.group) if (word & 3) != TRIB_E1}
 
     def mask(self):
         """Egress slots left out of the E1 stamp-lead check of the harness.

@@ -72,6 +72,7 @@ class Tables:
         self.apb = apb
         self.host = host
         self.model = model
+        self.active = set()
         self.leaving = set()
 
     def group_modes(self):
@@ -81,15 +82,19 @@ class Tables:
     def mask(self):
         """Egress slots left out of the E1 stamp-lead check of the harness.
 
-        A group is masked from the write that takes it out of E1 mode, and after it returns to E1 mode until
-        two frames after the next commit, because its old mode stays on the egress bus up to the flip.
+        A group is masked from the commit that takes it out of E1 mode. One that returns to E1 mode stays
+        masked until two frames after that commit, because its old mode stays on the egress bus up to the flip.
         """
-        mask_groups(self.apb.tb, self.group_modes() | self.leaving)
+        mask_groups(self.apb.tb, self.active | self.leaving)
+
+    def committing(self):
+        self.active = self.group_modes()
+        self.mask()
 
     async def unmask_later(self):
         settled = set(self.leaving)
         await ClockCycles(self.apb.tb.tx_clk, 2 * FC)
-        self.leaving -= settled - self.group_modes()
+        self.leaving -= settled - self.active
         self.mask()
 
     def committed(self):
@@ -97,6 +102,7 @@ class Tables:
 
     def reset(self):
         self.model.reset()
+        self.active = set()
         self.leaving = set()
         self.mask()
 
@@ -104,7 +110,6 @@ class Tables:
         before = self.group_modes()
         assert self.model.write(table, index, value) == accept, f"model disagrees with the case: {what}"
         self.leaving |= before - self.group_modes()
-        self.mask()
         accepted = await self.host.table_write(table, index, value)
         assert accepted == accept, f"{what}: {'accepted' if accepted else 'refused'}"
         await self.apb.read(regs.TBL_RDATA, expect_error=not accept)
@@ -176,6 +181,7 @@ async def commit_mid_frame(h, apb, origin, tables, phase=0.5):
     target = origin + ((h.cycle() - origin) // FC + 1) * FC + int(phase * FC)
     await h.cycles(target - h.cycle())
     cycle = h.cycle()
+    tables.committing()
     await apb.write(regs.COMMIT, 1)
     for _ in range(100000):
         if not (await apb.read(regs.COMMIT)) & 1:
@@ -452,6 +458,7 @@ async def group_commit(dut):
     target = origin + ((h.cycle() - origin) // FC + 1) * FC + FC // 2
     await h.cycles(target - h.cycle())
     commit_cycle = h.cycle()
+    tables.committing()
     await apb.write(regs.COMMIT, 1)
     generations.commit(commit_cycle, model, trace_len=64, traces=traces)
     assert model.write(TBL_TUG3, 0, tug3_word(True))
@@ -470,6 +477,7 @@ async def group_commit(dut):
     assert not status & COMMIT_FLIP_PENDING, f"COMMIT 0x{status:x} after the held write"
     while (await apb.read(regs.COMMIT)) & 1:
         pass
+    tables.committed()
     await tables.compare("held write in the shadow bank")
     await h.run_frames(3)
     generations.commit(await commit_mid_frame(h, apb, origin, tables), model, trace_len=64, traces=traces)

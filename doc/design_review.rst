@@ -388,8 +388,6 @@ VC-3 extension
 --------------
 
 The plan for E3 and DS3 tributaries over VC-3 was reviewed in the same way before its RTL was written.
-The units built so far are tested on their own benches, and no top-level test covers them yet, because they
-are not yet instantiated in ``cpd_top``.
 
 .. list-table::
    :header-rows: 1
@@ -410,11 +408,16 @@ are not yet instantiated in ``cpd_top``.
        its leak with the per-rate byte-slot constant. An absorbed step of 5 to 7 UI cannot stay within
        0.25 UI over every 32 frames, so the interface counts the block's own AU-4 adjustments as pointer
        activity, and they are held to the leak target instead
-     - Model test ``test_vc3.py`` (an AU-4 adjustment alone at the fastest leak, steps of at most 1/8 UI,
-       absorbed within 64 frames) and unit test ``test_desync_c3.py`` (``ds3``: an AU-4 increment alone
-       at the fastest leak, steps of at most 1/8 UI and within 0.25 UI of the predicted phase 64 frames
-       later). A TU-3 and an AU-4 adjustment in one frame end 0.313 UI from the prediction, an expected
-       failure listed in the known issues
+     - Model test ``test_vc3.py`` (the credit of every adjustment kind against the delay that the model's
+       placers give the bits, and an AU-4 adjustment alone at the fastest leak, steps of at most 1/8 UI,
+       absorbed within 64 frames), unit test ``test_desync_c3.py`` (the credits against the model stamp for
+       stamp, across the TU-3 pointer wrap and for an AU-4 decrement) and the top-level release case
+       ``tu3_jitter_line_offset`` (line at +/-20 ppm, 330 frames: steps of at most 0.063 UI, and over 32
+       frames 1.66 and 1.78 UI for the E3 and 0.66 and 0.84 UI for the DS3, as the model gives). The leak
+       returns each credit at 1/16 UI per half frame, so with an AU-4 adjustment every 65 frames the output
+       phase keeps moving, which the interface counts as pointer activity. The credit is exact only while the
+       carrying AU-4 pointer is a multiple of 87 (up to 0.27 UI off otherwise), and a TU-3 and an AU-4
+       adjustment in one frame end 0.313 UI from the prediction, both listed in the known issues
    * - V2
      - At N = 1 the VC-4 columns go to TUG-3s 1, 2, 3, 1, so one TU-3's interpreter, B3, destuffer and
        builder state is touched every third cycle. A registered RAM read with two stages after it returns
@@ -424,8 +427,9 @@ are not yet instantiated in ``cpd_top``.
        registers
      - Unit tests ``test_mapper_c3.py`` (every bit once and in order, B3 of the previous VC-3),
        ``test_lo_tu3.py`` (every VC-3 byte and the B3 count of each frame against the reference receiver)
-       and ``test_desync_c3.py`` (every bit once and in order), all at N = 1. The top-level add, drop and
-       loop cases are not yet written
+       and ``test_desync_c3.py`` (every bit once and in order), all at N = 1, and the top-level ``add_path``,
+       ``drop_path`` and ``loop`` cases of ``test_top_vc3.py`` (every E3 and DS3 bit once and in order at -20,
+       0 and +20 ppm, B3 and REI counts equal to the model's frame for frame)
    * - V3
      - 2,430 mod 63 = 36, so six frame starts in seven fall inside a group's 21 visits. A group switched from
        E1 to DS3 at a frame boundary would see its early visits as E1 and the rest as DS3 from registers
@@ -435,8 +439,10 @@ are not yet instantiated in ``cpd_top``.
        block's own visit count
      - Unit test ``test_mapper_c3.py`` (``modes``: changes in all three directions committed at every one of
        the 21 phases of the pass, and sequence breaks at a group's first and last visit, with every group
-       checked bit-exact). The desynchronizer's group engine latches the mode at each first visit in the
-       same way, and no test yet changes the mode at every phase on the egress side
+       checked bit-exact), ``test_mapper.py`` (``test_mapper_vc3_modes``: a group from E1 to E3 and back in the whole
+       mapper) and ``test_desync.py`` (``test_desync_groups_beside_e1s``: a commit in the cycle in which a pass of the
+       group is evaluated, which keeps its old mode, and a group back to E1 mode, all bit-exact). No
+       top-level case changes the mode at every phase
    * - V4
      - E1 100 drops from copy A slot 2, TUG-3 1, and the host then makes that TUG-3 a DS3's working drop. With
        only add addresses indexed the write is accepted, lane A treats the TUG-3 as a TU-3, E1 100 loses its
@@ -445,7 +451,10 @@ are not yet instantiated in ``cpd_top``.
      - An explicit structure per TUG-3 for the add side and each copy, a check of every E1 and group write
        against it with one read, and a count of E1 references per TUG-3 that refuses a structure change while
        an E1 points into it
-     - Specified in :doc:`interface` (Group configuration). The tables and refusals are not yet built
+     - Unit test ``test_vc12_xc.py`` (``group_tables``: every refusal with no change to either bank or to any
+       count, against a model that finds each reference by a search of the tables) and the top-level
+       ``group_refusals`` case of ``test_top_vc3_regs.py`` (each refusal with ``pslverr``, a follow-up write
+       whose acceptance depends on the counts, and the add TU-3s of every frame against the committed tables)
    * - V5
      - Groups 1 and 2 both name copy A TUG-3 (0, 2) as their working drop. Every byte of that TUG-3 would have
        to update two destuffer entries and two stores in one cycle.
@@ -453,4 +462,5 @@ are not yet instantiated in ``cpd_top``.
      - The C-3 destuffer and store belong to the lane and TUG-3, and each group's egress reads the store of
        the TUG-3 it names
      - Unit test ``test_desync_c3.py`` (``shared_store``: two DS3 groups read one TUG-3 store beside an E3
-       group, all bit-exact)
+       group, all bit-exact). The top-level ``group_refusals`` case accepts two groups of one rate on one drop
+       TUG-3, but no top-level case carries traffic through them

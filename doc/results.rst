@@ -143,6 +143,57 @@ third AIS pointer at 10.01 and 14.01 frames. The lane's own bench (``test_lo_rx_
 started two frames into the hit 11.65 frames after the switch. These figures were measured with the RTL of
 commit 698bc0d by the cases of ``make test``.
 
+E3 and DS3 targets
+~~~~~~~~~~~~~~~~~~
+
+The E3 and DS3 cases run in the small build with an E3 group in TUG-3 0, a DS3 group in TUG-3 1 and 21 E1s in
+TUG-3 2. The figures below were logged by the cases named in the last column, run with pytest as
+``make test`` and ``make test-release`` run them, on the integration of the E3 and DS3 units (commit eee167d,
+whose RTL differs from this tree's only in the ``TBL_VC3_J1_RX`` read path). The cases marked release run in
+``make test-release``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 34 18
+
+   * - Area
+     - Target
+     - Measured
+     - Case
+   * - Bit integrity
+     - Every E3 and DS3 bit once and in order while the path is free of defects
+     - Held on the add side, the drop side and through the loop at -20, 0 and +20 ppm, with the 21 E1s
+       bit-exact beside the groups, and every egress byte within the egress rule
+     - ``add_path``, ``drop_path``, ``loop``
+   * - BIP and REI
+     - B3 and G1 REI counts of each VC-3 equal to the model frame for frame
+     - Equal on both lanes for both groups, with scripted B3 errors and far-end REI, and the add G1 REI
+       equal to copy A's B3 errors
+     - ``drop_path``, ``loop``
+   * - Pointer leak
+     - One TU-3 adjustment in steps of at most 1/8 UI, absorbed within 64 frames (fastest leak)
+     - E3 increment +5.41 UI (model +5.30), DS3 decrement -7.28 UI (model -7.35), largest step 0.0625 UI,
+       within 0.25 UI of the final phase from 64 frames on
+     - ``tu3_leak``
+   * - Jitter
+     - 0.25 UI peak-to-peak over any 32 frames without pointer activity, tributaries up to 20 ppm
+     - 0.107 to 0.188 UI from frame 130 with the line on ``tx_clk``, at 0 ppm in ``make test`` and at -20
+       and +20 ppm in ``make test-release``. The phase cases set ``DESYNC`` to 0x32C07800 (fastest leak and a
+       longer acquisition), because at the reset settings the group loop takes over 200 frames to settle
+     - ``tu3_jitter``
+   * - Protection
+     - The group's selector moves within 1 frame of the defect and the tributary resumes within 8 frames
+     - The selector moved in the same frame as the declaration on E3 AIS, DS3 LOP and LOS of the working
+       line. The hand-over had one discontinuity (-81 E3 bits, -128 DS3 bits). The MSP hit rule held on
+       both groups, with the new line's bytes about 5.2 frames after the switch
+     - ``sncp_tu3_defects``, ``sncp_line_los``, ``sncp_timers``, ``msp_forced_switch``, ``msp_line_los``
+   * - Line offset
+     - Not a target: the block's own AU-4 adjustments count as pointer activity
+     - With the line at +/-20 ppm (an AU-4 adjustment about every 65 frames) the steps are at most 0.063 UI,
+       and over 32 frames the phase moves 1.66 and 1.78 UI for the E3 and 0.66 and 0.84 UI for the DS3, as
+       the model gives for the same disturbance
+     - ``tu3_jitter_line_offset`` (release)
+
 Continuous integration
 ----------------------
 

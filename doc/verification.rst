@@ -26,9 +26,9 @@ Running the tests
 
 ``make test`` runs the suite with ``pytest -n`` on every core, less the cases marked ``release``, which
 ``make test-release`` runs. These are ``second_counters``, which must pass an 8,000-frame boundary, and the
-STM-16 top-level cases other than ``add_path``, ``loop`` and the concatenation cases. Together they take
-about an hour of CPU, which would hold a two-core CI run past its time limit, so CI leaves them out and they
-are run before each release. Every STM-16 case left in CI still builds the large harness, and the small build
+STM-16 top-level cases other than ``add_path``, ``loop``, the concatenation cases and the E3 and DS3
+``loop_large``. Together they take about an hour of CPU, which would hold a two-core CI run past its time
+limit, so CI leaves them out and they are run before each release. Every STM-16 case left in CI still builds the large harness, and the small build
 runs every case of the release set that has a small-build form. ``pytest dv/unit/test_<unit>.py`` runs one
 unit, and ``pytest dv/tests`` runs the top-level tests. Each unit test builds its own Verilator model
 under ``build/sim``, and the top-level tests share one model per build (``build/sim/top_n1`` and
@@ -383,9 +383,10 @@ E1s active on every slot. Known failures are marked ``xfail`` with their reason 
 The E3 and DS3 cases use the group bus driver and sink of ``dv/tests/vc3_sim.py``. The driver offers each
 tributary's bytes on its group's visits by the group ingress rule, stamped on the group time base found from
 ``trib_time_e3`` and ``trib_time_ds3``, and the sink holds every issued byte of a group to the egress rule
-4,096 - R <= (stamp - t0) mod 2^16 < 4,096. In each case group 0 carries an E3 in TUG-3 0, group 1 a DS3 in
-TUG-3 1, and group 2 keeps its 21 E1s. The add, drop and loop cases each run with all tributaries at -20, 0
-and +20 ppm. The harness leaves its E1 stamp-lead assertion off for the slots of groups in E3 or DS3 mode.
+4,096 - R <= (stamp - t0) mod 2^16 < 4,096. In each small-build case group 0 carries an E3 in TUG-3 0,
+group 1 a DS3 in TUG-3 1, and group 2 keeps its 21 E1s. The add, drop and loop cases each run with all
+tributaries at -20, 0 and +20 ppm. The harness leaves its E1 stamp-lead assertion off for the slots of
+groups in E3 or DS3 mode.
 The model-only tests in the same file run the driver, the sink and the error positions on model streams,
 with one fault of each kind.
 
@@ -418,6 +419,13 @@ with one fault of each kind.
      - The transmit line looped to both receive ports: E3, DS3 and E1s at the egress every bit once and in
        order, the egress rule, and bit errors inserted in C-3 fixed stuff on the west copy only, counted by
        copy A frame for frame, sent back as the add G1 REI and counted as received REI on both copies
+   * - ``loop_large``
+     - 16
+     - A mixed map looped through both lines under the reversed slot maps of ``loop``: E3s in TUG-3s 0 and 47
+       (slots 0 and 15), DS3s in TUG-3s 2 and 22 (slots 0 and 7) at +20 and -20 ppm, and three E1s of the
+       other groups on every slot. Every E3, DS3 and E1 bit once and in order at the egress, the egress rules,
+       both lanes of each TU-3 in NORM at 595 with C2 0x04 and no defect, and their B3 and REI counts
+       unchanged from the commit to the end
 
 .. list-table:: ``test_top_vc3_regs.py``
    :header-rows: 1

@@ -23,6 +23,10 @@ def test_small(case, frames, ppm):
     top_sim.run(case, n=1, seed=OFFSETS[ppm], frames=frames, plusargs=[f"+vc3_ppm={ppm}"], module="top_cases_vc3")
 
 
+def test_large_loop():
+    top_sim.run("loop_large", n=16, seed=9, frames=60, module="top_cases_vc3")
+
+
 # the driver and sink of top_cases_vc3 against the model alone, without the block
 
 FRAME = 2430

@@ -10,6 +10,7 @@ DV = Path(__file__).resolve().parents[1]
 sys.path.insert(0, str(DV))
 sys.path.insert(0, str(DV / "tb"))
 
+import regs  # noqa: E402
 from harness import Harness  # noqa: E402
 from model import BitShifter, E1Source  # noqa: E402
 from model.sdh import Geometry, trace_frame  # noqa: E402
@@ -348,3 +349,82 @@ async def loop(dut):
         b3 = check_frame_for_frame([r[1] for r in reads], cumulative(per_frame), f"{where} B3")
         rei = check_frame_for_frame([r[2] for r in reads], cumulative(tx[(0, t)].monitor.rei), f"{where} REI")
         dut._log.info(f"{where}: B3 and REI counts follow the model at offsets {b3} and {rei}, last {reads[-1][1:]}")
+
+
+# large build mixed map
+
+LARGE_GROUPS = {0: "E3", 2: "DS3", 22: "DS3", 47: "E3"}
+LARGE_PPM = {0: 20.0, 2: -20.0, 22: 20.0, 47: -20.0}
+
+
+def large_e1s():
+    """Three E1s in each VC-4 slot, first, middle and last of the slot's E1s outside the E3 and DS3 groups."""
+    chosen = []
+    for slot in range(N):
+        free = [e for e in range(63 * slot, 63 * slot + 63) if e // 21 not in LARGE_GROUPS]
+        chosen += [free[0], free[len(free) // 2], free[-1]]
+    return chosen
+
+
+async def vc3_counts(host, tug3s):
+    return {(lane, t): await host.table_read(vc3_sim.TBL_VC3_STS, lane * vc3_sim.LANE_BIT + 2 * t + 1)
+            for lane in (0, 1) for t in tug3s}
+
+
+@cocotb.test()
+async def loop_large(dut):
+    """E3s and DS3s in several VC-4 slots beside E1 groups, reversed slot maps, looped through both lines."""
+    assert N > 1, "loop_large needs the large build"
+    h, apb, host = await bring_up(dut, loop=True, loop_delay=301, loop_shift=3,
+                                  rx_w_phase_fs=7777000 // N, rx_e_phase_fs=20000000 // N)
+    times = await group_times(h)
+    for slot in range(N):
+        await host.set_xc("tx", slot, regs.XC_ADD, N - 1 - slot)
+        await host.set_xc("a", slot, regs.XC_WEST, N - 1 - slot)
+        await host.set_xc("b", slot, regs.XC_EAST, N - 1 - slot)
+    await host.commit()
+
+    # groups in their TUG-3s t = g on all three sides
+    traces = {g: trace_frame(f"CPD {name} {g}") for g, name in LARGE_GROUPS.items()}
+    for g in LARGE_GROUPS:
+        await expect_trace(host, g, traces[g])
+    mask_groups(dut, LARGE_GROUPS)
+    for g, name in LARGE_GROUPS.items():
+        await set_up_group(host, g, name, trace=traces[g])
+    await host.commit()
+    start = h.cycle()
+    before = await vc3_counts(host, LARGE_GROUPS)
+
+    sources = {g: E1Source(59 * 101 + g, LARGE_PPM[g]) for g in LARGE_GROUPS}
+    active = large_e1s()
+    e1s = {e: E1Source(59 * 10007 + e, -50.0 + 100.0 * i / (len(active) - 1)) for i, e in enumerate(active)}
+    play_mixed_ingress(h, e1s, {g: (LARGE_GROUPS[g], sources[g]) for g in LARGE_GROUPS}, times, seed=13)
+    h.start_capture(keep_lines=False)
+    frames = 40
+    await h.run_frames(frames)
+    status = []
+    for g, name in LARGE_GROUPS.items():
+        for lane in (0, 1):
+            status.append(await vc3_status(host, lane, g, 595, f"looped {name} TUG-3 {g} lane {'AB'[lane]}"))
+    after = await vc3_counts(host, LARGE_GROUPS)
+    h.stop()
+
+    for e in active:
+        _, data, _ = h.egress_bytes(e)
+        check_bits(np.unpackbits(data.astype(np.uint8)), e1s[e], f"looped E1 {e}", 4 * 1024)
+
+    for g, name in LARGE_GROUPS.items():
+        sink = group_sink(h, g, sources[g], times[name], from_cycle=start + 2 * 63 * N)
+        mapping = MAPPINGS[name]
+        result = check_sink(sink, f"looped {name} group {g}", (frames - 20) * mapping.fixed_bits,
+                            search=(frames + 40) * mapping.capacity[1])
+        dut._log.info(f"looped {name} group {g} in slot {g // 3}: {result[2]} bits in order, "
+                      f"{len(sink.records)} bytes")
+
+    for word, expected, name in status:
+        check_vc3_status(word, expected, name)
+
+    # a clean loop counts no B3 error and receives no REI on either lane
+    for (lane, t), value in after.items():
+        assert value == before[(lane, t)], (f"lane {'AB'[lane]} TUG-3 {t}: B3 and REI counts 0x{before[(lane, t)]:08x} "
+                                            f"after the commit, 0x{value:08x} at the end")

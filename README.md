@@ -3,7 +3,8 @@
 Copepod-ADM is an SDH add-drop multiplexer subsystem written in SystemVerilog to ITU-T G.707. It terminates
 two line ports (west and east) with 1+1 MSP, processes AU-4 and TU-12 pointers in both directions,
 cross-connects VC-4s and VC-12s with SNCP, and maps up to 63 x N E1 tributaries asynchronously onto a
-time-division tributary bus. One source serves two builds: STM-1 with 63 E1s at 19.44 MHz (`N = 1`) and
+time-division tributary bus. Any group of 21 bus slots can carry an E3 or a DS3 instead, mapped into a C-3
+and carried as a VC-3 in a TU-3. One source serves two builds: STM-1 with 63 E1s at 19.44 MHz (`N = 1`) and
 STM-16 with 1,008 E1s at 311.04 MHz on ASAP7 (`N = 16`).
 
 ```
@@ -44,12 +45,12 @@ are listed under known issues in `doc/results.rst`.
 | HO pointer processor | AU-4 pointers with AU-4-4c and AU-4-16c, dual-clock elastic store, pointer regeneration |
 | HO POH | J1, B3, C2, G1 and H4 monitoring and generation with TIM, PLM, UNEQ and LOM |
 | VC-4 cross-connect | Time-slot interchange with any slot map, 1+1 MSP selector |
-| low-order receive | 63 x N TU-12 pointer interpreters per copy, V5, J2 and K4 monitoring |
-| VC-12 cross-connect and SNCP | Two-bank E1 tables, per-E1 selector with hold-off and wait-to-restore |
-| desynchronizer | C-12 destuffing, per-E1 stores and NCO with pointer leak, egress stamps |
-| mapper | Asynchronous E1 to C-12 justification, VC-12 POH, TU-12 pointers, TUG multiplexing |
+| low-order receive | 63 x N TU-12 pointer interpreters per copy, V5, J2 and K4 monitoring, 3 x N TU-3 interpreters per copy with VC-3 B3, J1, C2 and G1 monitoring |
+| VC-12 cross-connect and SNCP | Two-bank E1, group and TUG-3 tables with reference counts and refusals, per-E1 and per-group selectors with hold-off and wait-to-restore |
+| desynchronizer | C-12 and C-3 destuffing, per-E1 and per-TUG-3 stores, NCO with pointer leak per E1 and per group, egress stamps |
+| mapper | Asynchronous E1 to C-12 and E3 or DS3 to C-3 justification, VC-12 and VC-3 POH, TU-12 and TU-3 pointers, TUG multiplexing |
 | transmit SOH | Frame timing, SOH insertion, DCC insertion, MS-AIS and MS-RDI, scrambler |
-| performance and host | APB4 registers, frame-aligned commit, one-second counters, alarms and `irq`, DCC FIFOs |
+| performance and host | APB4 registers, frame-aligned commit, one-second counters (VC-3 B3, REI and pointer events included), alarms and `irq`, DCC FIFOs |
 
 ## Results
 
@@ -75,6 +76,11 @@ figure of each test.
 | One-second counters | Flip every 8,000 frames | B1, B2 and M1 banks equal the error plan's sums across the boundary | `second_counters` |
 | Pointer interpretation | AU-LOP on noise, no foreign byte after an NDF, TU-12 adjustments followed | AU-LOP at the 8th noise frame as the model, TU-12 adjustments 0 to 16 frames after an NDF followed | `test_hopp.py`, `pointer_events*` |
 | Section status | Accepted overhead readable, never a mix of two values | K1/K2 read after each interrupt, J0 and J1 byte-exact, J2 with a bad CRC-7 never accepted | `section_status`, `j2_crc` |
+| E3 and DS3 bit integrity | Every bit once and in order on a path free of defects | Add, drop and loop at -20, 0 and +20 ppm beside 21 E1s, and a mixed map through both lines at STM-16 | `add_path`, `drop_path`, `loop`, `loop_large` (`test_top_vc3.py`) |
+| E3 and DS3 pointer leak | Steps of at most 1/8 UI, absorbed within 64 frames | Steps of 0.0625 UI, E3 +5.41 UI and DS3 -7.28 UI as the model | `tu3_leak` |
+| E3 and DS3 jitter | At most 0.25 UI peak-to-peak over any 32 frames without pointer activity | 0.107 to 0.188 UI at -20, 0 and +20 ppm (the +/-20 ppm runs in `make test-release`) | `tu3_jitter` |
+| E3 and DS3 protection | Move within 1 frame, resume within 8 frames | Moved in the frame of the declaration on TU-3 AIS, LOP and LOS, MSP hit rule held | `sncp_*`, `msp_*` (`test_top_vc3_events.py`) |
+| B3 and G1 REI of each VC-3 | Equal to the model frame for frame | Equal on both lanes with scripted errors | `drop_path`, `loop` (`test_top_vc3.py`) |
 
 ## Build and test
 

@@ -77,6 +77,8 @@ module cpd_lo_tu3_tb
   logic                        c2_valid;
   logic          [TRACE_W-1:0] trace_idx;
   logic          [TRACE_W-1:0] trace_idx_q;
+  logic                        trace_ready;
+  logic                        trace_ready_q;
   byte_t                       trace_byte;
   logic                        trace_valid;
   logic                        trace_long;
@@ -199,23 +201,25 @@ module cpd_lo_tu3_tb
       .c2_valid_o    (c2_valid),
       .trace_sel_i   (trace_sel),
       .trace_idx_i   (trace_idx),
+      .trace_ready_o (trace_ready),
       .trace_byte_o  (trace_byte),
       .trace_valid_o (trace_valid),
       .trace_long_o  (trace_long),
       .trace_change_o(trace_change)
   );
 
-  // both read ports swept, one entry per cycle
+  // both read ports swept, the trace whenever its port is free
   always_ff @(posedge clk) begin
     if (!play) begin
       sts_addr  <= '0;
       trace_idx <= '0;
     end else begin
-      sts_addr  <= (int'(sts_addr) == int'(TUG3S) - 1) ? '0 : sts_addr + 1'b1;
-      trace_idx <= trace_idx + 1'b1;
+      sts_addr <= (int'(sts_addr) == int'(TUG3S) - 1) ? '0 : sts_addr + 1'b1;
+      if (trace_ready) trace_idx <= trace_idx + 1'b1;
     end
-    sts_addr_q  <= sts_addr;
-    trace_idx_q <= trace_idx;
+    sts_addr_q    <= sts_addr;
+    trace_idx_q   <= trace_idx;
+    trace_ready_q <= trace_ready;
   end
 
   // capture of everything the test compares
@@ -250,7 +254,7 @@ module cpd_lo_tu3_tb
                 cnt_rei, cnt_rei_val);
       end
       if (trace_change) $fwrite(capture, "T %0d\n", played);
-      if (played + 72 >= read_end && played + 8 < read_end) begin
+      if (trace_ready_q && played + 96 >= read_end && played + 8 < read_end) begin
         $fwrite(capture, "X %0d %0d %0d %0d\n", trace_idx_q, trace_byte, trace_valid, trace_long);
       end
       // the first read after a reset in mid-stream, addressed in the cycle the reset ends

@@ -927,6 +927,7 @@ class Vc3Line:
         self.index = (self.SPLIT - 3 * VC3_AU_PTR) % msdh.VC4_BYTES
         self.current = self._next_container()
         self.row_frames = {1: {}, 3: {}}
+        self.scripted = True
 
     def _next_container(self):
         if self.containers in VC3_TU_EVENTS:
@@ -949,6 +950,8 @@ class Vc3Line:
         event = "inc" if f == VC3_AU_INC else "dec" if f == VC3_AU_DEC else None
         lom = VC3_LOM[0] <= f < VC3_LOM[1]
         squelch = int(lom or VC3_SQUELCH[0] <= f < VC3_SQUELCH[1])
+        if not self.scripted:
+            event, lom, squelch = None, False, 0
         lay = self.layout
         for row in range(9):
             for col in range(270):
@@ -1190,3 +1193,115 @@ def test_lo_rx_vc3():
                           f"+lom_to={VC3_LOM[1] * FRAME - VC3_LOM_LEAD}"], test_dir=HERE,
                 extra_env={"LO_RX_LOG": str(log_path)}, public=["cpd_lo_rx.init"])
     vc3_checks(line, capture, json.loads(log_path.read_text()))
+
+
+# TU-3s with traces of their own in TUG-3s 0 and 2, TU-12s in TUG-3 1, no pointer or defect events
+TRACE_TEXTS = {0: "CPD VC3 ZERO", 2: "CPD VC3 TWO"}
+TRACE_FRAMES = 72
+TRACE_READ = 70
+
+
+class TraceLine(Vc3Line):
+    """Two TU-3s, each with its own model receiver, at the fixed AU-4 pointer of Vc3Line."""
+
+    def __init__(self, seed):
+        rng = np.random.default_rng(seed)
+        tu12s = [None] * 63
+        for p in range(63):
+            if p // 21 not in TRACE_TEXTS:
+                source = mvc12.Vc12Source(NominalE1(rng), j2_text=f"CPD VC12 {p}")
+                tu12s[p] = mstm.Tu12Placer(source, pointer=(p * 29) % 140)
+        self.tu3s = {k: m3.Tu3Placer(m3.Vc3Source(RandomC3(rng), j1_text=text), ndf=True)
+                     for k, text in TRACE_TEXTS.items()}
+        self.vc4 = m3.MixedVc4Source(tu12s, self.tu3s, npi=True, phase=0)
+        self.receivers = {k: m3.Tu3Receiver() for k in TRACE_TEXTS}
+        for receiver in self.receivers.values():
+            receiver.interp.arm()
+        self.layout = lv.BeatLayout(1)
+        self.beats = []
+        self.containers = 0
+        self.index = (self.SPLIT - 3 * VC3_AU_PTR) % msdh.VC4_BYTES
+        self.current = self._next_container()
+        self.row_frames = {1: {}, 3: {}}
+        self.scripted = False
+
+    def _next_container(self):
+        vc4 = self.vc4.next()
+        for k, receiver in self.receivers.items():
+            receiver.frame(vc4[m3.TUG3_VC4_INDEX[k]])
+        self.containers += 1
+        return vc4
+
+
+async def trace_bytes(dut, tug3, first, count):
+    return [(await host_access(dut, TBL_VC3_J1_RX, tug3 * 64 + i))[1] for i in range(first, first + count)]
+
+
+@cocotb.test(timeout_time=50, timeout_unit="ms")
+async def lo_rx_traces_run(dut):
+    log = {"early": None, "reads": []}
+    dut.play.value = 0
+    dut.sweep.value = 0
+    dut.cfg.value = pack_cfg()
+    dut.commit.value = 0
+    dut.reg_req.value = 0
+    dut.sts_addr.value = 0
+    dut.pub_addr.value = 0
+    dut.hold_off.value = 0
+    dut.rst_in_n.value = 0
+    await Timer(1, unit="ns")
+    dut.hold_off.value = 1
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    await ClockCycles(dut.clk, 5)
+    dut.rst_in_n.value = 1
+
+    for k, text in TRACE_TEXTS.items():
+        for i, byte in enumerate(m3.trace_frame(text)):
+            await host_access(dut, TBL_VC3_J1_EXP, k * 64 + i, 1, byte)
+    dut.commit.value = 1
+    await RisingEdge(dut.clk)
+    dut.commit.value = 0
+    dut.play.value = 1
+
+    await wait_played(dut, 2 * FRAME)
+    log["early"] = await trace_bytes(dut, 2, 3, 1)
+
+    # live bytes of TUG-3 2 first, then each trace fixed by its byte 0, then TUG-3 0 live again
+    await wait_played(dut, TRACE_READ * FRAME)
+    for name, tug3, first, count in (("live 2", 2, 1, 19), ("fixed 0", 0, 0, 20), ("fixed 2", 2, 0, 20),
+                                     ("live 0", 0, 1, 19), ("tug2", 1, 0, 4)):
+        log["reads"].append([name, tug3, first, await trace_bytes(dut, tug3, first, count)])
+    Path(os.environ["LO_RX_LOG"]).write_text(json.dumps(log))
+
+
+def test_lo_rx_traces():
+    import cpd_sim
+    line = TraceLine(31)
+    for f in range(TRACE_FRAMES):
+        line.frame(f)
+    work = cpd_sim.BUILD / "lo_rx_traces"
+    work.mkdir(parents=True, exist_ok=True)
+    beats = work / "beats.hex"
+    capture = work / "capture.txt"
+    log_path = work / "log.json"
+    line.write(beats)
+    mask = sum(1 << k for k in TRACE_TEXTS)
+    sources = cpd_sim.rtl_files("lorx") + [HERE / "cpd_lo_rx_tb.sv"]
+    cpd_sim.run("cpd_lo_rx_tb", sources, "test_lo_rx", "lo_rx_traces", n=1, seed=31, testcase="lo_rx_traces_run",
+                plusargs=[f"+beats={beats}", f"+capture={capture}", f"+tu3={mask:x}", "+line_source"],
+                test_dir=HERE, extra_env={"LO_RX_LOG": str(log_path)}, public=["cpd_lo_rx.init"])
+    log = json.loads(log_path.read_text())
+
+    # the model's accepted traces, which must differ for the case to mean anything
+    accepted = {k: line.receivers[k].monitor.trace.accepted for k in TRACE_TEXTS}
+    for k, text in TRACE_TEXTS.items():
+        assert accepted[k] is not None and list(accepted[k][:16]) == list(m3.trace_frame(text)), k
+    assert list(accepted[0]) != list(accepted[2])
+
+    assert log["early"] == [0], f"TUG-3 2 byte 3 before acceptance reads {log['early']}"
+    for name, tug3, first, got in log["reads"]:
+        if tug3 in accepted:
+            want = [0x100 | b for b in accepted[tug3][:16]] + [0] * 4
+        else:
+            want = [0] * 20
+        assert got == want[first:first + len(got)], f"{name}: {[hex(v) for v in got]}"

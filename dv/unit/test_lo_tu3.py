@@ -621,6 +621,7 @@ class RefTrace:
         self.accepted = None
         self.long = False
         self.history = []
+        self.accepts = 0
 
     def hold(self):
         self.open = False
@@ -643,6 +644,7 @@ class RefTrace:
         if self.diff or self.repeats == 0:
             self.repeats = 1
         elif self.repeats + 1 >= 3:
+            self.accepts += self.repeats == 2
             self.repeats = 3
             kept = list(self.period) if len64 else self.period[:16] + [0] * 48
             if self.accepted != kept or self.long != bool(len64):
@@ -1075,7 +1077,8 @@ def run(scenario_name, n, seed, name):
         for index in range(1 << ((3 * n - 1).bit_length() + 6)):
             t, byte = divmod(index, 64)
             fh.write(f"{expected[t][byte % len(expected[t])] if t < 3 * n else 0:02x}\n")
-    sources = cpd_sim.rtl_files("lorx/cpd_lo_tu3_place.sv", "lorx/cpd_lo_tu3.sv", "lorx/cpd_lo_vc3_mon.sv") + \
+    sources = cpd_sim.rtl_files("lorx/cpd_lo_tu3_place.sv", "lorx/cpd_lo_tu3.sv", "lorx/cpd_lo_vc3_j1.sv",
+                                  "lorx/cpd_lo_vc3_mon.sv") + \
         [HERE / "cpd_lo_tu3_tb.sv"]
     plusargs = [f"+beats={beats}", f"+expected={exp_path}", f"+capture={capture}",
                 f"+trace_sel={scenario['trace_sel']}", f"+trace_read={scenario.get('trace_read', 0)}"]
@@ -1118,7 +1121,7 @@ def test_lo_tu3_small():
     # traces are accepted without a CRC-7 check, the corrupted one included
     trace = ref["trace"]
     assert trace.history == [TRACE, TRACE_BAD_CRC], trace.history
-    assert len(cap["T"]) == len(trace.history)
+    assert len(cap["T"]) == trace.accepts
     check_trace(cap, trace)
 
     # LOM alone leaves the slot alone, the other events put every TU-3 into a wait
@@ -1151,7 +1154,7 @@ def test_lo_tu3_long_trace():
     assert not tim.get(0) and tim.get(1), tim
     trace = before["trace"]
     assert trace.history == [TRACE_LONG_OTHER] and trace.long
-    assert len(cap["T"]) == 1
+    assert len(cap["T"]) == trace.accepts == 1
     check_trace(cap, trace)
 
     # after the reset every TU-3 acquires again and issues bytes

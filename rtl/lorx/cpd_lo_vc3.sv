@@ -198,6 +198,7 @@ module cpd_lo_vc3
   logic                c2_valid;
   tug3_t               trace_sel;
   logic  [TRACE_W-1:0] trace_idx;
+  logic                trace_ready;
   byte_t               trace_byte;
   logic                trace_valid;
   logic                trace_long;
@@ -234,6 +235,7 @@ module cpd_lo_vc3
       .c2_valid_o    (c2_valid),
       .trace_sel_i   (trace_sel),
       .trace_idx_i   (trace_idx),
+      .trace_ready_o (trace_ready),
       .trace_byte_o  (trace_byte),
       .trace_valid_o (trace_valid),
       .trace_long_o  (trace_long),
@@ -506,7 +508,6 @@ module cpd_lo_vc3
   tug3_t                              host_tug3;
   logic                               host_word;
   logic         [        TRACE_W-1:0] host_byte;
-  logic                               host_live;
   tug3_t                              fixed_tug3;
   logic                               fixed_set;
   logic                               fixed_valid;
@@ -514,7 +515,7 @@ module cpd_lo_vc3
   byte_t        [      TRACE_LEN-1:0] fixed;
   logic         [          TRACE_W:0] fix_count;
   logic                               fix_read;
-  logic                               fix_start;
+  logic                               fix_read_q;
   logic         [        TRACE_W-1:0] fix_read_idx;
 
   assign req_sts = reg_req_i.tbl == TBL_VC3_STS;
@@ -536,9 +537,11 @@ module cpd_lo_vc3
     end
   end
 
-  // the copy of a fixed trace reads one byte a cycle and starts again if a new trace is accepted meanwhile
+  // The copy of a fixed trace reads one byte whenever the monitor's port is free, and it starts again if a
+  // new trace of that TUG-3 is accepted meanwhile.
   assign c2_addr   = host_tug3;
-  assign fix_read  = (host_state == HOST_FIX) && !fix_start && !fix_count[TRACE_W];
+  assign trace_sel = host_tug3;
+  assign fix_read  = (host_state == HOST_FIX) && !fix_count[TRACE_W] && trace_ready;
   assign trace_idx = fix_read ? fix_count[TRACE_W-1:0] : host_byte;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -549,17 +552,16 @@ module cpd_lo_vc3
       host_tug3    <= '0;
       host_word    <= 1'b0;
       host_byte    <= '0;
-      host_live    <= 1'b0;
-      trace_sel    <= '0;
       fixed_tug3   <= '0;
       fixed_set    <= 1'b0;
       fixed_valid  <= 1'b0;
       fixed_long   <= 1'b0;
       fixed        <= '0;
       fix_count    <= '0;
-      fix_start    <= 1'b0;
+      fix_read_q   <= 1'b0;
       fix_read_idx <= '0;
     end else begin
+      fix_read_q   <= fix_read;
       fix_read_idx <= fix_count[TRACE_W-1:0];
       unique case (host_state)
         HOST_IDLE: begin
@@ -580,29 +582,28 @@ module cpd_lo_vc3
                 host_state <= reg_req_i.write ? HOST_DONE : HOST_READ;
               end
             end else if (req_index[TRACE_W-1:0] == '0) begin
-              trace_sel  <= tug3_t'(req_tug3_wide);
               fixed_set  <= 1'b0;
               fix_count  <= '0;
-              fix_start  <= 1'b1;
               host_state <= HOST_FIX;
             end else begin
-              host_live <= trace_sel == tug3_t'(req_tug3_wide);
               host_src   <= (fixed_set && (fixed_tug3 == tug3_t'(req_tug3_wide))) ? SRC_FIXED : SRC_TRACE;
               host_state <= HOST_WAIT;
             end
           end
         end
 
-        HOST_WAIT: host_state <= HOST_READ;
+        // a live trace byte waits for the monitor's port
+        HOST_WAIT: begin
+          if ((host_src != SRC_TRACE) || trace_ready) host_state <= HOST_READ;
+        end
 
         HOST_FIX: begin
-          fix_start <= 1'b0;
           if (trace_change) begin
             fix_count <= '0;
           end else if (fix_read) begin
             fix_count <= fix_count + 1'b1;
           end
-          if (fix_count != '0 && !trace_change) fixed[fix_read_idx] <= trace_byte;
+          if (fix_read_q) fixed[fix_read_idx] <= trace_byte;
           if (fix_count[TRACE_W] && !trace_change) begin
             fixed_tug3  <= host_tug3;
             fixed_set   <= 1'b1;
@@ -622,7 +623,7 @@ module cpd_lo_vc3
             end
             SRC_EXP: rsp.rdata <= REG_DATA_W'(exp_rdata[~bank]);
             SRC_TRACE: begin
-              if (host_live && trace_valid && (trace_long || host_byte < TRACE_W'(SHORT_LEN))) begin
+              if (trace_valid && (trace_long || host_byte < TRACE_W'(SHORT_LEN))) begin
                 rsp.rdata <= REG_DATA_W'({trace_long, trace_valid, trace_byte});
               end
             end
@@ -686,8 +687,8 @@ module cpd_lo_vc3
   a_one_adjustment :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
     !(adj_row && beat_q.hptr && beat_q.pl && (beat_q.pos.col == adj_after)));
-  a_fix_after_select :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) fix_read |-> trace_sel == host_tug3);
+  a_fix_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) fix_read |-> int'(host_tug3) < int'(TUG3S));
 `endif
 
 endmodule

@@ -49,9 +49,10 @@ module cpd_lo_vc3_mon
     output byte_t c2_o,
     output logic  c2_valid_o,
 
-    // accepted J1 trace of the selected VC-3
+    // accepted J1 trace of one VC-3, the byte one cycle after a cycle with ready set
     input  tug3_t               trace_sel_i,
     input  logic  [TRACE_W-1:0] trace_idx_i,
+    output logic                trace_ready_o,
     output byte_t               trace_byte_o,
     output logic                trace_valid_o,
     output logic                trace_long_o,
@@ -66,8 +67,6 @@ module cpd_lo_vc3_mon
   localparam logic [TRACE_W-1:0] LONG_LAST = TRACE_W'(63);
   localparam byte_t CR = 8'h0D;
   localparam byte_t LF = 8'h0A;
-  localparam int unsigned TRACE_MAX = 64;
-  localparam logic [1:0] TRACE_REPEATS = 2'd3;
 
   typedef struct packed {
     logic       valid;
@@ -87,8 +86,6 @@ module cpd_lo_vc3_mon
     logic deg;
     logic squelch;
   } defect_t;
-
-  typedef logic [TRACE_MAX-1:0][7:0] trace_t;
 
   typedef struct packed {
     logic                 seen;
@@ -379,120 +376,33 @@ module cpd_lo_vc3_mon
     end
   end
 
-  // accepted trace of the selected VC-3, three identical whole periods in a row
-  logic                 trace_ok;
-  tug3_t                trace_sel_q;
-  logic                 trace_ok_q;
-  logic                 trace_new;
-  logic                 trace_hit;
-  logic                 trace_hold;
-  logic                 len64_q;
-  trace_t               period_q;
-  logic                 period_open;
-  logic                 period_diff;
-  logic   [TRACE_W-1:0] period_next;
-  logic   [        1:0] repeats;
-  trace_t               accepted;
-  logic                 accepted_valid;
-  logic                 accepted_long;
-  trace_t               period_full;
-  trace_t               period_kept;
-  logic                 byte_diff;
+  // accepted traces of every VC-3
+  logic [TUG3S-1:0] trace_hold;
 
-  assign trace_ok = int'(trace_sel_i) < int'(TUG3S);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      trace_sel_q <= '0;
-      trace_ok_q  <= 1'b0;
-      len64_q     <= 1'b0;
-    end else begin
-      trace_sel_q <= trace_sel_i;
-      trace_ok_q  <= trace_ok;
-      len64_q     <= j1_len64_i;
-    end
-  end
-
-  assign trace_new = (trace_sel_q != trace_sel_i) || (trace_ok_q != trace_ok);
-  assign trace_hit = mon_q.valid && trace_ok && !trace_new && (mon_q.tug3 == trace_sel_i);
-  assign trace_hold = (trace_ok && (tu3_sts_i[trace_sel_i].ais || tu3_sts_i[trace_sel_i].lop)) ||
-      (trace_hit && !cont) || (len64_q != j1_len64_i);
-
-  // bytes past the last of a 16-byte period read as zero
   always_comb begin
-    period_full = period_q;
-    period_full[mon_idx] = mon_q.data;
-    period_kept = period_full;
-    if (!j1_len64_i) period_kept[TRACE_MAX-1:16] = '0;
-    byte_diff = period_q[mon_idx] != mon_q.data;
+    for (int t = 0; t < int'(TUG3S); t++) trace_hold[t] = tu3_sts_i[t].ais || tu3_sts_i[t].lop;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      period_q       <= '0;
-      period_open    <= 1'b0;
-      period_diff    <= 1'b0;
-      period_next    <= '0;
-      repeats        <= '0;
-      accepted       <= '0;
-      accepted_valid <= 1'b0;
-      accepted_long  <= 1'b0;
-      trace_change_o <= 1'b0;
-    end else begin
-      trace_change_o <= 1'b0;
-      if (trace_new) begin
-        period_open    <= 1'b0;
-        repeats        <= '0;
-        accepted       <= '0;
-        accepted_valid <= 1'b0;
-        accepted_long  <= 1'b0;
-      end else if (trace_hold) begin
-        period_open <= 1'b0;
-        repeats     <= '0;
-      end else if (trace_hit && mon_j1) begin
-        if ((mon_idx == '0) || (period_open && (mon_idx == period_next))) begin
-          period_q[mon_idx] <= mon_q.data;
-          period_next       <= mon_idx + 1'b1;
-          period_open       <= 1'b1;
-          period_diff       <= byte_diff || ((mon_idx != '0) && period_diff);
-
-          // a marker that cuts a period short breaks the run
-          if ((mon_idx == '0) && period_open) repeats <= '0;
-
-          if (mon_idx == mon_last) begin
-            period_open <= 1'b0;
-            if (byte_diff || period_diff || (repeats == '0)) begin
-              repeats <= 2'd1;
-            end else if (repeats + 1'b1 >= TRACE_REPEATS) begin
-              repeats <= TRACE_REPEATS;
-              if (!accepted_valid || (accepted != period_kept) || (accepted_long != j1_len64_i)) begin
-                accepted       <= period_kept;
-                accepted_valid <= 1'b1;
-                accepted_long  <= j1_len64_i;
-                trace_change_o <= 1'b1;
-              end
-            end else begin
-              repeats <= repeats + 1'b1;
-            end
-          end
-        end else begin
-          period_open <= 1'b0;
-          repeats     <= '0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      trace_byte_o <= '0;
-    end else begin
-      trace_byte_o <= accepted[trace_idx_i];
-    end
-  end
-
-  assign trace_valid_o = accepted_valid;
-  assign trace_long_o  = accepted_long;
+  cpd_lo_vc3_j1 u_j1 (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .j1_len64_i  (j1_len64_i),
+      .beat_valid_i(mon_q.valid),
+      .beat_tug3_i (mon_q.tug3),
+      .beat_cont_i (cont),
+      .j1_i        (mon_j1),
+      .j1_idx_i    (mon_idx),
+      .j1_last_i   (mon_idx == mon_last),
+      .j1_data_i   (mon_q.data),
+      .hold_i      (trace_hold),
+      .rd_tug3_i   (trace_sel_i),
+      .rd_idx_i    (trace_idx_i),
+      .rd_ready_o  (trace_ready_o),
+      .rd_byte_o   (trace_byte_o),
+      .rd_valid_o  (trace_valid_o),
+      .rd_long_o   (trace_long_o),
+      .rd_change_o (trace_change_o)
+  );
 
 `ifndef SYNTHESIS
   a_index_range :
@@ -509,11 +419,6 @@ module cpd_lo_vc3_mon
   a_j1_apart :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
     in_j1 && mon_j1 |-> in_q.tug3 != mon_q.tug3);
-  a_long_trace_accepted :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) accepted_long |-> accepted_valid);
-  a_short_trace_upper_zero :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
-    accepted_valid && !accepted_long |-> accepted[TRACE_MAX-1:16] == '0);
   a_no_beat_in_squelch :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
     mon_q.valid && squelch_now |=> !vc3_o.valid);

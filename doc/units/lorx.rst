@@ -482,7 +482,11 @@ delivered exactly once and in order.
        2, and REI values 3, 8, 5 and 12 (counted as 0). The slot is squelched for LOM in frames 30 to 33,
        with the LOM status on ``ho_sts_i`` starting and ending 20 cycles before the squelch, and squelched
        for another reason in frames 64 and 65. The expected J1 trace is written and committed before the
-       stream starts, the accepted trace is selected in frame 2 and fixed in frame 68.
+       stream starts, the accepted trace is read in frame 2 and fixed in frame 68.
+   * - ``test_lo_rx_traces``
+     - 72 frames at ``N = 1`` of a VC-4 whose TUG-3s 0 and 2 carry TU-3s with different 16-byte traces and
+       whose TUG-3 1 carries TU-12s, at a fixed AU-4 pointer and without defects. ``TBL_VC3_J1_RX`` is read in
+       frame 2 and again from frame 70 on.
 
 The first two runs drive ``from_i`` with ``line`` at 0, so every source change takes the acquisition path. In
 ``test_lo_rx_hit`` the lane takes west and then east as line sources, and each tracker sees its line eight
@@ -511,7 +515,13 @@ no VC-12 beat may come from TUG-3 1 while all 42 other positions deliver some, a
 tables are also checked. AU-AIS, the MSP hit, 64-byte traces, lane B, ``N = 16`` and a structure change in
 mid-stream are not covered by this bench.
 
-All five runs pass. The longest wait from a source change to the first VC-12 beat of a position was 1.70
+In ``test_lo_rx_traces`` a model TU-3 receiver runs over each TU-3. A byte of TUG-3 2 must read zero in
+frame 2. From frame 70 on, bytes 1 to 19 of TUG-3 2 are read before any byte 0, then bytes 0 to 19 of TUG-3
+0, bytes 0 to 19 of TUG-3 2, bytes 1 to 19 of TUG-3 0 and bytes 0 to 3 of TUG-3 1. Every read of a TU-3 must
+return the receiver's accepted trace of that TU-3 with the accepted flag, and zero from byte 16 on, and every
+read of TUG-3 1 must return zero. The test also requires the two accepted traces to differ.
+
+All six runs pass. The longest wait from a source change to the first VC-12 beat of a position was 1.70
 frames after AU-AIS at ``N = 1`` and 4.92 frames from NORM at ``N = 16``, against the limit of six frames that
 the test applies.
 
@@ -599,14 +609,13 @@ byte issued. Word 1 holds two 16-bit counts per TUG-3 in flops, added to at ever
 ``TBL_J2_EXP``, and feeds the monitor's expected-byte lookup from the active bank. Its accesses wait while
 a commit is busy.
 
-The monitor accepts the trace of one TUG-3 at a time. A read of byte 0 of ``TBL_VC3_J1_RX`` selects that
-TUG-3, which restarts its acceptance when the selection changes, and copies the accepted trace into a
-64-byte register in 64 cycles, starting over if a new trace is accepted meanwhile. The read then returns
-byte 0 of the copy, and reads of bytes 1 to 63 of that TUG-3 return the copy until byte 0 is read again. A
-read of any other byte returns the live accepted trace of the selected TUG-3 and zero for any other TUG-3.
-Bytes beyond the accepted length, and every byte of a TUG-3 with no accepted trace, read as zero in both cases.
-Software that polls several TU-3s must therefore read byte 0 of one of them, wait three trace periods (48 or
-192 frames) and read byte 0 again.
+The monitor keeps an accepted trace for every TUG-3. A read of byte 0 of ``TBL_VC3_J1_RX`` copies the
+accepted trace of that TUG-3 into a 64-byte register, one byte in every cycle in which the monitor's trace
+port is free, and starts over if a new trace of that TUG-3 is accepted meanwhile. The read then returns byte
+0 of the copy, and reads of bytes 1 to 63 of that TUG-3 return the copy until byte 0 of any TUG-3 is read
+again. A read of another byte of a TUG-3 that was not fixed this way returns its live accepted trace and
+waits for the port. Bytes beyond the accepted length, and every byte of a TUG-3 with no accepted trace, read
+as zero in both cases.
 
 ``vc3_change_o`` pulses when bit 0 to 7 of word 0 of any TUG-3 changes. The hit is not among them.
 
@@ -737,15 +746,24 @@ from the TUG-3 structure it takes at its frame start.
    * - ``trace_sel_i``, ``trace_idx_i``
      - in
      - ``tug3_t``, ``logic [5:0]``
-     - TUG-3 whose J1 trace is accepted, and the byte of it to read
-   * - ``trace_byte_o``, ``trace_valid_o``
+     - TUG-3 and byte of the accepted trace to read
+   * - ``trace_ready_o``
      - out
-     - ``byte_t``, ``logic``
-     - Accepted trace byte (one cycle after the index) and its valid flag
-   * - ``trace_long_o``, ``trace_change_o``
+     - ``logic``
+     - The trace RAM took the read in this cycle
+   * - ``trace_byte_o``
+     - out
+     - ``byte_t``
+     - Accepted trace byte, one cycle after a cycle with ``trace_ready_o`` set, zero beyond the accepted
+       length and without an accepted trace
+   * - ``trace_valid_o``, ``trace_long_o``
      - out
      - ``logic``, ``logic``
-     - The trace was accepted in 64-byte mode, and a pulse for each newly accepted trace
+     - The TUG-3 has an accepted trace, and it was accepted in 64-byte mode
+   * - ``trace_change_o``
+     - out
+     - ``logic``
+     - A pulse when a trace of the TUG-3 on ``trace_sel_i`` is accepted, in the cycle its bank changes
 
 ``frame_i`` is the count of the transmit timing generator. It changes at the transmit frame start, and the
 drop copy trails that by less than a frame, so the value read at ``fs_i`` is the count of the frame in which
@@ -844,16 +862,30 @@ check.
        set after three consecutive periods with a mismatch and cleared after three clean ones, and it is
        shown only while ``cfg_i.tim_en`` is set.
    * - Accepted trace
-     - A period of the TUG-3 named by ``trace_sel_i`` is the run of its J1 bytes from byte 0 to the last
-       byte, each at the place after the one before. A trace is accepted when three periods in a row are
-       identical, whatever their CRC-7, as the host accepts a VC-4 J1. A break, TU-3 AIS or TU-3 LOP of that
-       TUG-3 and a change of ``j1_len64_i`` discard the period in progress and restart the count, and a new
-       selection also clears the accepted trace. Bytes beyond the accepted length read as zero.
+     - A period of a TUG-3 is the run of its J1 bytes from byte 0 to the last byte, each at the place after
+       the one before. A trace is accepted when three periods in a row are identical, whatever their CRC-7,
+       as the host accepts a VC-4 J1. A break, TU-3 AIS or TU-3 LOP of that TUG-3 and a change of
+       ``j1_len64_i`` discard the period in progress and restart the count. A byte 0 that cuts a period short
+       also restarts it. Bytes beyond the accepted length read as zero.
 
 Accepted values are kept through TU-3 AIS and LOP, and ``tim_o``, ``uneq_o``, ``plm_o`` and ``rdi_o`` are
 hidden while ``tu3_sts_i`` shows either. ``exc_o`` and ``deg_o`` are not hidden. A VC-3 whose TIM (with
 ``cfg_i.tim_en`` and ``cfg_i.ais_on_tim``) or UNEQ (with ``cfg_i.ais_on_uneq``) holds after a byte has been
 checked issues no beat for that byte on ``vc3_o``.
+
+The accepted traces are kept by ``cpd_lo_vc3_j1`` in one ``cpd_ram_1r1w`` of 3 x ``N`` x 64 words of 24
+bits. The word of a TUG-3 and byte position holds that byte in each of three banks, which take turns as the
+accepted trace, the previous period and the period being received. Every TUG-3 keeps its three bank numbers,
+its run state and its accepted and 64-byte flags in flops, all reset with ``rst_n``. A J1 byte that continues
+the period reads its word in the first stage. The second stage compares the byte with the previous period's
+and writes the word back with the byte placed in the current bank. On the last byte of a whole period the
+current bank becomes the previous one, and the third bank becomes the current one. On an acceptance the
+current bank also becomes the accepted one. The accepted bank is therefore never written, and the RAM
+contents need no reset because a comparison counts only after a whole period.
+
+The read port serves ``trace_sel_i`` only in a cycle in which neither stage holds a J1 byte, so it never
+reads a word that is being written. J1 bytes of one TUG-3 are at least a frame apart, so a word read by the
+first stage is never written before the second stage uses it.
 
 Verification of the TU-3 path
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -867,7 +899,9 @@ every byte. A reference receiver written from the rules above runs over the same
 The test requires the VC-3 beats of both modules and the count beats to equal the reference's, and the
 pointer events and every change of both status views, the defect outputs and the B3 block outputs to come in
 the reference's order within 12 (events and status) or 24 (defects and blocks) cycles of their cause. The
-accepted C2 of every TUG-3 and the selected trace are read through their ports and compared. Where the
+accepted C2 of every TUG-3 and the accepted trace of one TUG-3 are read through their ports and compared,
+the trace in every cycle in which its port is free, and the change pulses must equal the reference's
+acceptances in number. Where the
 upstream pointer is known to the receiver, every issued byte is also checked against the builder's record, so
 each VC-3 byte leaves once, in order and at its place. A reset in the stream starts a new reference, and
 outputs caused in the last 28 cycles before it may be missing. The first read of both read ports, addressed in

@@ -57,6 +57,7 @@ module cpd_lo_vc3_j1
   // stage a, order check and read of the word at the byte position
   logic                   len64_q;
   logic                   len_flip;
+  logic                   a_j1;
   logic                   a_take;
   logic                   a_seq;
   logic                   a_go;
@@ -70,7 +71,8 @@ module cpd_lo_vc3_j1
   logic                   b_len64;
 
   assign len_flip = len64_q != j1_len64_i;
-  assign a_take = beat_valid_i && j1_i && beat_cont_i && !hold_i[beat_tug3_i] && !len_flip;
+  assign a_j1 = beat_valid_i && j1_i;
+  assign a_take = a_j1 && beat_cont_i && !hold_i[beat_tug3_i] && !len_flip;
   assign a_seq = (j1_idx_i == '0) || (open[beat_tug3_i] && (j1_idx_i == next_pos[beat_tug3_i]));
   assign a_go = a_take && a_seq;
   assign a_break = beat_valid_i && ((j1_i && !a_seq) || !beat_cont_i);
@@ -97,7 +99,8 @@ module cpd_lo_vc3_j1
     end
   end
 
-  // the host read takes the port when no J1 byte needs it
+  // Every J1 byte reads its word, whether or not it continues the period, to keep the order check off the
+  // address path. The host read takes the port when no J1 byte needs it.
   logic  rd_ok;
   logic  ram_re;
   addr_t ram_raddr;
@@ -105,9 +108,9 @@ module cpd_lo_vc3_j1
   word_t ram_wdata;
 
   assign rd_ok = int'(rd_tug3_i) < int'(TUG3S);
-  assign rd_ready_o = !a_go && !b_valid;
-  assign ram_re = a_go || (rd_ready_o && rd_ok);
-  assign ram_raddr = a_go ? ram_addr(beat_tug3_i, j1_idx_i) : ram_addr(rd_tug3_i, rd_idx_i);
+  assign rd_ready_o = !a_j1 && !b_valid;
+  assign ram_re = a_j1 || (rd_ready_o && rd_ok);
+  assign ram_raddr = a_j1 ? ram_addr(beat_tug3_i, j1_idx_i) : ram_addr(rd_tug3_i, rd_idx_i);
 
   always_comb begin
     ram_wdata = ram_rdata;
@@ -213,7 +216,7 @@ module cpd_lo_vc3_j1
   // the word is read a cycle before it is written back, so one TUG-3 never has two J1 bytes in a row
   a_j1_apart :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
-    a_go && b_valid |-> beat_tug3_i != b_tug3);
+    a_j1 && b_valid |-> beat_tug3_i != b_tug3);
   a_banks_apart :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
     b_valid |-> (w_bank[b_tug3] != a_bank[b_tug3]) && (w_bank[b_tug3] != p_bank[b_tug3]) &&

@@ -25,9 +25,10 @@ Running the tests
 -----------------
 
 ``make test`` runs the suite with ``pytest -n`` on every core, less the cases marked ``release``, which
-``make test-release`` runs. These are ``second_counters``, which must pass an 8,000-frame boundary, and the
-STM-16 top-level cases other than ``add_path``, ``loop``, the concatenation cases and the E3 and DS3
-``loop_large``. Together they take about an hour of CPU, which would hold a two-core CI run past its time
+``make test-release`` runs. These are ``second_counters``, which must pass an 8,000-frame boundary, the
+STM-16 top-level cases other than ``add_path``, ``loop`` and the concatenation cases, the E3 and DS3
+``loop_large``, the E3 and DS3 add, drop and loop cases at the two tributary offsets that CI leaves out, and
+the E3 and DS3 phase cases at +/-20 ppm. Together they take over an hour of CPU, which would hold a two-core CI run past its time
 limit, so CI leaves them out and they are run before each release. Every STM-16 case left in CI still builds the large harness, and the small build
 runs every case of the release set that has a small-build form. ``pytest dv/unit/test_<unit>.py`` runs one
 unit, and ``pytest dv/tests`` runs the top-level tests. Each unit test builds its own Verilator model
@@ -385,7 +386,8 @@ tributary's bytes on its group's visits by the group ingress rule, stamped on th
 ``trib_time_e3`` and ``trib_time_ds3``, and the sink holds every issued byte of a group to the egress rule
 4,096 - R <= (stamp - t0) mod 2^16 < 4,096. In each small-build case group 0 carries an E3 in TUG-3 0,
 group 1 a DS3 in TUG-3 1, and group 2 keeps its 21 E1s. The add, drop and loop cases each run with all
-tributaries at -20, 0 and +20 ppm. The harness leaves its E1 stamp-lead assertion off for the slots of
+tributaries at -20, 0 and +20 ppm. CI runs ``add_path`` at -20 ppm, ``drop_path`` at +20 ppm and ``loop`` at
+0 ppm, and ``make test-release`` the other six. The harness leaves its E1 stamp-lead assertion off for the slots of
 groups in E3 or DS3 mode.
 The model-only tests in the same file run the driver, the sink and the error positions on model streams,
 with one fault of each kind.

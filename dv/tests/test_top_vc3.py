@@ -17,12 +17,18 @@ def test_group_time_bases():
     top_sim.run("group_time_bases", n=1, seed=3, frames=12, module="top_cases_vc3")
 
 
-@pytest.mark.parametrize("ppm", list(OFFSETS))
-@pytest.mark.parametrize("case, frames", CASES)
+# CI runs each path at one offset, and every offset once, and make test-release runs the other six
+IN_CI = {("add_path", -20), ("drop_path", 20), ("loop", 0)}
+
+
+@pytest.mark.parametrize("case, frames, ppm", [
+    pytest.param(case, frames, ppm, marks=() if (case, ppm) in IN_CI else pytest.mark.release)
+    for case, frames in CASES for ppm in OFFSETS])
 def test_small(case, frames, ppm):
     top_sim.run(case, n=1, seed=OFFSETS[ppm], frames=frames, plusargs=[f"+vc3_ppm={ppm}"], module="top_cases_vc3")
 
 
+@pytest.mark.release
 def test_large_loop():
     top_sim.run("loop_large", n=16, seed=9, frames=60, module="top_cases_vc3")
 

@@ -149,7 +149,7 @@ E3 and DS3 targets
 The E3 and DS3 cases run in the small build with an E3 group in TUG-3 0, a DS3 group in TUG-3 1 and 21 E1s in
 TUG-3 2. The figures below were logged by the cases named in the last column, run with pytest as
 ``make test`` and ``make test-release`` run them, on the integration of the E3 and DS3 units (commit eee167d,
-whose RTL differs from this tree's only in the ``TBL_VC3_J1_RX`` read path). The cases marked release run in
+whose RTL differs from this tree's only in the lanes' VC-3 trace store and its ``TBL_VC3_J1_RX`` reads). The cases marked release run in
 ``make test-release``.
 
 .. list-table::
@@ -898,28 +898,43 @@ built, or a weakness found by a test, a review or reasoning.
        unit inside the RTL, because Icarus cannot parse the RTL's concurrent assertions.
 
    * - E3 and DS3
-     - The modes are specified in :doc:`interface` and the units below pass their own benches, but none of
-       them is instantiated in ``cpd_top`` yet: the group time bases (``cpd_group_time``), the group ingress
-       engine and C-3 builder (``cpd_mapper_group``, ``cpd_mapper_c3``), the TU-3 interpreters and VC-3
-       monitor (``cpd_lo_tu3``, ``cpd_lo_vc3_mon``) and the C-3 destuffer, group egress engine and group loop
-       (``cpd_desync_c3``, ``cpd_desync_group``). Not built: the TUG-3 multiplexer, the group and TUG-3
-       tables with their refusals, the group SNCP entries, the host registers and counters, and every
-       top-level test. ``make lint`` and ``make elab`` check the units as tops of their own. None has been
-       synthesized, and the one-cycle state updates over 48 TU-3s at N = 16 are not timed.
-   * - E3 and DS3 units
-     - A TU-3 and an AU-4 adjustment in one frame end 0.313 UI from the predicted phase after 64 frames
-       (``test_desync_c3_ds3_same_frame_absorbed``, an expected failure), because the group loop samples the
-       store once per rotation at one phase of the TUG-3 byte lattice. The same bias, up to about 0.2 UI, and a
-       drift of up to 0.004 UI per frame after acquisition eat into the margins of the passing cases. The
-       byte positions of the C-bits and opportunities in the E3 and DS3 C-3 agree between the model and both
-       units and with the G.707 field counts, but have not been checked against the text of the
-       standard. The monitor accepts the VC-3 trace of one selected TU-3 only. Its TIM and first B3 block
-       differ from the model's at start-up. The benches run at N = 1, with one N = 16 run of the TU-3
-       interpreters in the release cases. The group loop's leak credits hold for increments with the carrying
-       VC-4 aligned to the STM rows. An AU-4 decrement, an adjustment across the pointer wrap between 764 and
-       0, and an AU-4 not at a multiple of 87 move the bits by a different amount than the credit (four
-       expected failures in the model's ``test_vc3.py``, for example 21,724 against 22,793 for an E3 AU-4
-       decrement).
+     - The group loop's leak credit of a TU-3 or AU-4 adjustment is exact only while the carrying AU-4
+       pointer is a multiple of 87, as it is at the block's add pointer 522. After one AU-4 adjustment of the
+       drop copy a credit can be off by up to 0.27 UI, which the loop then removes over about 120 frames
+       (five expected failures in the model's ``test_vc3.py``, ``test_group_loop_credits_at_other_au4_pointers``).
+       A TU-3 and an AU-4 adjustment in one frame end 0.313 UI from the predicted phase after 64 frames
+       (``test_desync_c3_ds3_same_frame_absorbed``, an expected failure), because the loop samples the store
+       once per rotation at one phase of the TUG-3 byte lattice.
+   * - E3 and DS3
+     - With the line at +/-20 ppm the block's own AU-4 adjustments (one about every 65 frames) are each
+       credited and leaked at 1/16 UI per half frame, so the output phase keeps moving, 1.66 to 1.78 UI (E3)
+       and 0.66 to 0.84 UI (DS3) over 32 frames in ``tu3_jitter_line_offset``. The specification counts
+       these adjustments as pointer activity, so no target is missed, but the design review's fix for V1
+       does not keep such a line within 0.25 UI (``test_line_offset_jitter_on_the_model``, two expected
+       failures on the model). At the reset loop settings the group loop takes over 200 frames to settle,
+       so the phase cases set a longer acquisition.
+   * - E3 and DS3
+     - Not yet built or not yet tested: a mode change committed at every phase of a pass at the top level
+       (the unit benches do it), traffic through two groups that drop one TUG-3 at the top level, each reset
+       alone in mid-traffic with groups active other than the transmit and west receive resets of
+       ``test_top_vc3_regs.py``, copy B's egress and bit errors in the large build, and the J1 of each add
+       VC-3 checked against the transmit frame count (the cases accept the trace from any phase). The TU-3
+       interpreters run at N = 16 only in ``loop_large`` and the lane bench's release case.
+   * - E3 and DS3
+     - The lane takes slot AIS for its TU-3s from the HO squelch except LOM, telling them apart by the HO
+       status of the source line and slot. With TIM shown but ``ho.ais_on_tim`` clear (or UNEQ without
+       ``ho.ais_on_uneq``) while LOM holds, the TU-3s go to AIS. The lane's 128-frame B3 blocks count the
+       lane's own frame starts since reset, which match the transmit frame count only when both leave reset
+       together. For about five cycles after a flip the mapper's E1 ingress still uses the old mode of a
+       group, which reaches no output.
+   * - E3 and DS3
+     - The new logic (group and TUG-3 tables, group selectors, the mapper's table scan and TUG-3
+       multiplexer, the lanes' VC-3 path and trace store, the desynchronizer's rate decode and egress
+       multiplexer, the VC-3 counters) has not been laid out, and the layouts of ``cpd_vc12_xc``,
+       ``cpd_lo_rx``, ``cpd_mapper``, ``cpd_desync`` and ``cpd_host`` in Unit layouts are of their release
+       RTL. The gate-level wrapper of ``cpd_host`` matches the release ports only. The C-bit and opportunity
+       positions of the E3 and DS3 C-3 agree between the model and the RTL and with the G.707 field counts,
+       but have not been checked against the text of the standard.
    * - Not built
      - Virtual concatenation, tandem connection monitoring, STM-64 and E1 retiming, all of them later
        work.

@@ -92,7 +92,7 @@ pytest-xdist and NumPy (`dv/requirements.txt`).
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers with reasons in `rtl/cpd_lint.vlt` and inline |
 | `make elab` | Yosys on both builds, fails on a latch, loop, undriven or multiply driven net |
 | `make test` | Unit, top-level and model tests from random initial state with assertions on, less the release cases |
-| `make test-release` | The release cases: `second_counters` and the STM-16 top-level cases other than `add_path`, `loop` and the concatenation cases |
+| `make test-release` | The release cases: `second_counters`, the STM-16 top-level cases other than `add_path`, `loop` and the concatenation cases, and the longer E3 and DS3 cases |
 | `make formal` | SymbiYosys proofs under `syn/formal`, `FORMAL_JOBS` tasks at a time, fails on any failed, undecided or timed-out proof |
 | `make coverage` | The test suite with line, branch and cover-point coverage against 90% |
 | `make mutants` | Each row of `dv/mutants/mutants.tsv` against its test, which must fail |
@@ -101,8 +101,8 @@ pytest-xdist and NumPy (`dv/requirements.txt`).
 | `make gates` | X check of the netlist in Icarus and top-level cases on netlists (`dv/gates/README.rst`) |
 
 CI runs `.ci/run`, which runs `make lint` and `make elab` side by side and then `make test` with coverage
-and its report, with `make formal` and `make mutants` beside the tests. CI does not run the 12 release
-cases, which take about an hour of CPU together and would take a two-core CI run past the 75 minutes it
+and its report, with `make formal` and `make mutants` beside the tests. CI does not run the 24 release
+cases, which take over an hour of CPU together and would take a two-core CI run past the 75 minutes it
 aims at. They run with `make test-release` before each release. On two cores (`taskset -c 0,1`,
 `JOBS=2`) a clean-clone `.ci/run` takes 62.2 minutes (commit d024254), and on eight cores it took 19.9
 minutes at 4e10f6f, before the E3 and DS3 unit benches were added (about 3 CPU minutes). `make synth`,
@@ -110,23 +110,21 @@ minutes at 4e10f6f, before the E3 and DS3 unit benches were added (about 3 CPU m
 
 ## Status
 
-This tree is release 1.0: the block that `cpd_top` instantiates, with every feature in the table above.
-Every target of the specification is measured and met, none of its tests is an expected failure,
-`make test-release` passed at 68f12c7, and every unit but `cpd_vc12_xc` and `cpd_host` is laid out on its
-current RTL with `make pnr` (routed, no router DRC violation, no negative setup or hold slack at WC and BC).
-These two are listed with their best figures after several attempts. `cpd_vc12_xc` is routed with no DRC
-violation and positive setup slack, but misses hold at BC by 10.6 ps on 35 write data pins of a RAM tile.
-`cpd_host` passes clock tree synthesis and global routing with positive slack, but its detailed routing,
-which needs about 11 GB, has not yet been run to its end. Five routed units together pass the top-level `loop` case inside the RTL (`make gates`). Since 68f12c7 the release RTL has changed only
-in the C2 filter of the VC-4 POH monitor, whose small-build cases pass in CI, and `make test-release` has
-not been rerun. `make synth` of the large build meets 311.04 MHz at WC and BC at eda7914 (worst setup slack
-+535.8 ps, on `tx_clk`).
+Release 1.0 is the block without its E3 and DS3 modes, at commit 2faaa42. Every target of the specification
+was measured and met there, `make test-release` passed at 68f12c7, and every unit but `cpd_vc12_xc` and
+`cpd_host` is laid out on its release RTL with `make pnr` (routed, no router DRC violation, no negative
+setup or hold slack at WC and BC). These two are listed with their best figures after several attempts:
+`cpd_vc12_xc` misses hold at BC by 10.6 ps on 35 write data pins of a RAM tile, and the detailed routing of
+`cpd_host`, which needs about 13 GB, has not been run to its end. `make synth` of the large release build
+meets 311.04 MHz at WC and BC at eda7914 (worst setup slack +535.8 ps, on `tx_clk`).
 
-E3 and DS3 tributaries over VC-3 are the first feature after the release. Their specification, model and
-ten new modules, tested on three unit benches of their own, are in this tree, but none of the modules is
-instantiated in `cpd_top` yet, so they are not part of the release. The figures of the CI runs, coverage (99.66% of lines, 98.28% of branches,
-60 of 60 cover points), mutants, formal proofs, synthesis and unit layouts, and the known issues, are in
-`doc/results.rst`.
+E3 and DS3 tributaries over VC-3 are the first feature after the release, and this tree has them in
+`cpd_top`: group and TUG-3 tables with their refusals, the group ingress and C-3 builder with the TUG-3
+multiplexer, TU-3 interpreters and VC-3 monitors in both lanes, C-3 destuffers and group egress with their
+loops, group SNCP, and the VC-3 status, traces, counters and events. Their top-level cases pass in the small
+build and one in the large build. The feature is not finished: its new logic has not been laid out or
+timed at N = 16 in a completed `make synth`, and the remaining gaps and limits are in the known issues of
+`doc/results.rst`, with the CI figures, coverage, mutants, proofs and layouts.
 
 ## Repository
 

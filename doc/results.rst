@@ -600,28 +600,42 @@ Implementation
 Synthesis
 ~~~~~~~~~
 
-``make synth`` on the large build (N = 16) at commit eda7914 gives the figures below. The E3 and DS3
-modules are not in ``cpd_top`` and so not in this netlist. The netlist has no wire load and its reset nets
-are unbuffered, so only data pins are timed and the slack is an estimate of logic depth.
+``make synth`` on the large build (N = 16) gives the figures below, at commit eee167d with the E3 and DS3
+logic in ``cpd_top`` and, for comparison, at the release commit eda7914 without it. The RTL of eee167d
+differs from this tree's only in the lanes' VC-3 trace store (a RAM of 3 x N x 64 words of 24 bits per lane)
+and its reads, which have not been synthesized. The netlist has no wire load and its reset nets are
+unbuffered, so only data pins are timed and the slack is an estimate of logic depth.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 70
 
    * - Item
-     - Figure
+     - eee167d (E3 and DS3)
+     - eda7914 (release)
    * - Cells
+     - 754,474, of which 587 are RAM tiles
      - 323,602, of which 540 are RAM tiles
    * - Area
+     - 427,265 um2
      - 316,498 um2, most of it the tiles
    * - Setup WNS at WC (slow)
+     - ``rx_w_clk`` +1,760.4 ps, ``rx_e_clk`` +1,817.0 ps, ``tx_clk`` +420.7 ps, TNS 0 on every clock
      - ``rx_w_clk`` +1,815.5 ps, ``rx_e_clk`` +1,836.0 ps, ``tx_clk`` +535.8 ps, TNS 0 on every clock
    * - Setup WNS at BC (fast)
+     - ``rx_w_clk`` and ``rx_e_clk`` +1,913.4 ps, ``tx_clk`` +1,242.2 ps, TNS 0
      - ``rx_w_clk`` and ``rx_e_clk`` +1,913.4 ps, ``tx_clk`` +1,295.2 ps, TNS 0
    * - Hold WNS
+     - +25.3 ps at WC and +3.2 ps at BC, no failing endpoint
      - +25.3 ps at WC and +6.6 ps at BC, no failing endpoint
    * - Clock crossings
+     - +1,592.0 ps at WC and +1,773.9 ps at BC against their one-period bounds
      - +1,598.0 ps at WC and +1,775.7 ps at BC against their one-period bounds
+
+The E3 and DS3 logic meets 311.04 MHz at both corners, but it more than doubles the cell count and adds 35%
+to the area. Most of the growth is logic on the 3 x N group and TUG-3 entries held in flops (the tables'
+copies in each reader, the per-TUG-3 interpreter, monitor and destuffer states, and the wide selects and
+compares over them), and it has not yet been broken down by unit.
 
 The run at 4d71596 gave +712.4 ps on ``tx_clk`` at WC with otherwise similar figures. The worst ``tx_clk``
 path of this run starts at the desynchronizer loop's pipeline state and ends at the store bypass register of
@@ -649,9 +663,11 @@ set ``PNR_TILE_BITS=1024``, which places every array above 1,024 bits in tiles a
 The units below have been taken through the whole flow at the 311.04 MHz clocks with
 ``make pnr PNR_UNIT=<unit>``, each with every net routed, no router DRC violation and no negative setup or
 hold slack at WC and BC. Each slack is the worst over the unit's clocks, and the cell count includes fill and
-tap cells. The RTL of every unit in the table is that of the current tree. ``cpd_rx_framer`` and
+tap cells. The RTL of every unit in the table is that of release 1.0. ``cpd_rx_framer`` and
 ``cpd_rx_soh`` were laid out at earlier commits, and neither their files nor any package type or common
-module that they use has changed since.
+module that they use changed before the release. ``cpd_mapper``, ``cpd_lo_rx``, ``cpd_desync``,
+``cpd_vc12_xc`` and ``cpd_host`` have changed since for the E3 and DS3 modes and have not been laid out
+again.
 
 .. list-table::
    :header-rows: 1
@@ -729,7 +745,7 @@ module that they use has changed since.
      - +34.0 / +362.7 ps
      - +58.0 / +22.3 ps
 
-The two units below miss the layout targets on their current RTL after several attempts, and each is listed
+The two units below miss the layout targets on their release RTL after several attempts, and each is listed
 with its best figure.
 
 .. list-table::
@@ -747,13 +763,13 @@ with its best figure.
        took them below zero. Two earlier runs were stopped at detailed routing for time and two for memory
        beside other layouts.
    * - ``cpd_host`` (``PNR_TILE_BITS=1024``)
-     - Best figure: placement, clock tree synthesis and global routing pass at bb9ec5c (the unit's current
-       RTL and constraints), with a worst setup slack of +67.8 ps at WC and a worst hold slack of +0.03 ps at
-       BC after global routing, after 5,932 hold buffers in clock tree synthesis and 153 after global routing. Detailed routing takes
-       about 11 GB for this unit, and each of its five runs was stopped in the first iteration, beside other
-       layouts, for lack of time or memory (furthest at 80% of it, 5,443 violations). The first run at 734617e
-       stopped in clock tree synthesis at the buffer limit with 3,870 endpoints failing hold, because the
-       report ports were timed as ordinary inputs, which the constraints now fix (``syn/cpd_top.sdc``).
+     - Best figure at bb9ec5c (the unit's release RTL and constraints): 105,412 cells, 15,209 um2, every net
+       routed with no router DRC violation, setup slack +7.4 ps at WC and +1,061.1 ps at BC, hold slack
+       +64.8 ps at WC and -0.8 ps at BC (5 endpoints, -2.1 ps in total). Detailed routing took about 13 GB
+       and ran alone on four threads. Its five earlier runs were stopped in the first iteration beside other
+       layouts, for lack of time or memory, and the first run at 734617e stopped in clock tree synthesis at
+       the buffer limit because the report ports were timed as ordinary inputs, which the constraints now
+       fix (``syn/cpd_top.sdc``).
 
 
 The worst paths of ``cpd_ho_pohgen`` and ``cpd_tx_soh`` run from an input port straight to an output port,
@@ -888,10 +904,9 @@ built, or a weakness found by a test, a review or reasoning.
        worst paths. The RAM wrappers' address checks start at the second clock edge, so an out-of-range access
        on the first edge after reset is not caught.
    * - Implementation
-     - ``cpd_vc12_xc`` misses hold at BC by 10.6 ps on 35 RAM tile write data pins after routing, and the
-       detailed routing of ``cpd_host`` has not been run to its end (Unit layouts above gives both best
-       figures). A hold margin for the repair after global routing, or a register in front of the tile, is
-       the likely fix for the first. The full design is only synthesized. The top-level test on the whole synthesized netlist has not run (its
+     - ``cpd_vc12_xc`` misses hold at BC by 10.6 ps on 35 RAM tile write data pins after routing, and
+       ``cpd_host`` by 0.8 ps on 5 endpoints (Unit layouts above gives both best figures). A hold margin for
+       the repair after global routing, or a register in front of the tile, is the likely fix for the first. The full design is only synthesized. The top-level test on the whole synthesized netlist has not run (its
        Verilator build was unfinished after 57 minutes). Routed netlists of five units have run a top-level
        case together, and those of ``cpd_ho_pohgen``, ``cpd_ho_pohmon``, ``cpd_vc12_xc``, ``cpd_lo_rx``,
        ``cpd_cfg_cdc`` and ``cpd_host`` have not run inside the RTL. The Icarus X check cannot take a routed

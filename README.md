@@ -114,17 +114,19 @@ Release 1.0 is the block without its E3 and DS3 modes, at commit 2faaa42. Every 
 was measured and met there, `make test-release` passed at 68f12c7, and every unit but `cpd_vc12_xc` and
 `cpd_host` is laid out on its release RTL with `make pnr` (routed, no router DRC violation, no negative
 setup or hold slack at WC and BC). These two are listed with their best figures after several attempts:
-`cpd_vc12_xc` misses hold at BC by 10.6 ps on 35 write data pins of a RAM tile, and the detailed routing of
-`cpd_host`, which needs about 13 GB, has not been run to its end. `make synth` of the large release build
-meets 311.04 MHz at WC and BC at eda7914 (worst setup slack +535.8 ps, on `tx_clk`).
+`cpd_vc12_xc` misses hold at BC by 10.6 ps on 35 write data pins of a RAM tile, and `cpd_host`, now routed
+with no DRC violation, by 0.8 ps on 5 endpoints. `make synth` of the large release build meets 311.04 MHz at
+WC and BC at eda7914 (worst setup slack +535.8 ps, on `tx_clk`).
 
 E3 and DS3 tributaries over VC-3 are the first feature after the release, and this tree has them in
 `cpd_top`: group and TUG-3 tables with their refusals, the group ingress and C-3 builder with the TUG-3
 multiplexer, TU-3 interpreters and VC-3 monitors in both lanes, C-3 destuffers and group egress with their
 loops, group SNCP, and the VC-3 status, traces, counters and events. Their top-level cases pass in the small
-build and one in the large build. The feature is not finished: its new logic has not been laid out or
-timed at N = 16 in a completed `make synth`, and the remaining gaps and limits are in the known issues of
-`doc/results.rst`, with the CI figures, coverage, mutants, proofs and layouts.
+build and one in the large build, and `make synth` of the large build with them meets 311.04 MHz at WC and
+BC at eee167d (worst setup slack +420.7 ps, on `tx_clk`, with 754,474 cells against the release's
+323,602). The feature is not finished: its new logic has not been laid out, and the remaining gaps and
+limits are in the known issues of `doc/results.rst`, with the CI figures, coverage, mutants, proofs and
+layouts.
 
 ## Repository
 

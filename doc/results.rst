@@ -633,9 +633,9 @@ unbuffered, so only data pins are timed and the slack is an estimate of logic de
      - +1,598.0 ps at WC and +1,775.7 ps at BC against their one-period bounds
 
 The E3 and DS3 logic meets 311.04 MHz at both corners, but it more than doubles the cell count and adds 35%
-to the area. Most of the growth is logic on the 3 x N group and TUG-3 entries held in flops (the tables'
-copies in each reader, the per-TUG-3 interpreter, monitor and destuffer states, and the wide selects and
-compares over them), and it has not yet been broken down by unit.
+to the area. The growth has not yet been broken down by unit. The likely sources are the 3 x N group and
+TUG-3 entries held in flops (the tables' copies in each reader and the per-TUG-3 interpreter, monitor and
+destuffer states) and the wide selects and compares over them.
 
 The run at 4d71596 gave +712.4 ps on ``tx_clk`` at WC with otherwise similar figures. The worst ``tx_clk``
 path of this run starts at the desynchronizer loop's pipeline state and ends at the store bypass register of

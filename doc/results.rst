@@ -242,6 +242,11 @@ most of the machine's cores and memory while the release was prepared.
      - stopped
      - After 62 min of the test stage 88 of 205 tests had run (7,028 CPU seconds), which put the run well
        past 75 min, so the 12 release cases were moved to ``make test-release``.
+   * - The 24 cases of ``make test-release``, run as ``pytest -m release`` in two parts on the cores beside
+       the two-core run of bc589d5
+     - bc589d5
+     - 14.8 min (the 11 E3 and DS3 cases, one worker) and 16.3 min (the other 13, four workers)
+     - 24 passed
    * - ``make test-release`` (``JOBS=3``, on the six cores beside the first row)
      - 68f12c7
      - 46.2 min

@@ -111,7 +111,7 @@ minutes at 4e10f6f, before the E3 and DS3 unit benches were added (about 3 CPU m
 ## Status
 
 Release 1.0 is the block without its E3 and DS3 modes, at commit 2faaa42. Every target of the specification
-was measured and met there, `make test-release` passed at 68f12c7, and every unit but `cpd_vc12_xc` and
+was measured and met there, `make test-release` passed at 68f12c7 (and its 24 cases of this tree at bc589d5), and every unit but `cpd_vc12_xc` and
 `cpd_host` is laid out on its release RTL with `make pnr` (routed, no router DRC violation, no negative
 setup or hold slack at WC and BC). These two are listed with their best figures after several attempts:
 `cpd_vc12_xc` misses hold at BC by 10.6 ps on 35 write data pins of a RAM tile, and `cpd_host`, now routed

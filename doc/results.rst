@@ -207,7 +207,8 @@ included, takes the compiled Verilator runtime from ``build/verilated`` when an 
 flags left it there, and the top-level harness is compiled at ``-O2``.
 
 The runs below were made on clean clones with an empty ``HOME``. The coverage, mutant and formal figures
-further down come from the first row. Commit d024254 differs from the tree of this document only in
+further down come from the second row, and the first row gives those of this tree's run. Commit bc589d5
+differs from this tree only in documents. Commit d024254 differs from the tree of this document only in
 documents, and it adds the E3 and DS3 unit benches, the persistence tests and the VC-3 model tests to the
 tree of 68f12c7. Commit 4e10f6f differs from 68f12c7 only in documents and gate-level wrappers. The
 eight-core run was not repeated at d024254, because the layouts of ``cpd_vc12_xc`` and ``cpd_host`` held
@@ -221,6 +222,12 @@ most of the machine's cores and memory while the release was prepared.
      - Commit
      - Time
      - Outcome
+   * - Two cores (``taskset -c 0,1``, ``JOBS=2``)
+     - bc589d5
+     - 80.4 min, which misses the 75 min aimed at for a two-core machine
+     - 345 passed tests and 8 expected failures (the test stage took 67.7 min), lines 99.8% (3,618 of
+       3,627), branches 99.0% (2,219 of 2,242), 60 of 60 cover points, 28 of 30 mutants killed and 2
+       waived, every proof task passed. The release cases ran on the other cores beside it
    * - Two cores (``taskset -c 0,1``, ``JOBS=2``)
      - d024254
      - 62.2 min, against the 75 min aimed at for a two-core machine
@@ -309,11 +316,12 @@ CI runs (``pointer_events``, ``dcc_receive`` and ``dcc_transmit`` of the small b
 Coverage
 --------
 
-Coverage was measured in the two-core run of commit d024254 as ``.ci/run`` does it: ``make test`` with
-``CPD_COVERAGE=1``, then ``make coverage-report``, with 129 simulation runs merged (the release cases are not
-among them). The run gave 99.66 % of RTL lines and 98.28 % of branches against the 90 % target, and all 60 of
-the test plan's cover points were hit. The ``desync``, ``lorx`` and ``mapper`` rows include the E3 and DS3
-units, which only their own benches exercise. The exclusions and their reasons are in ``dv/coverage/exclusions.tsv``.
+Coverage was measured in the two-core run of commit bc589d5 as ``.ci/run`` does it: ``make test`` with
+``CPD_COVERAGE=1``, then ``make coverage-report``, with 156 simulation runs merged (the release cases are not
+among them). The run gave 99.8 % of RTL lines (3,618 of 3,627) and 99.0 % of branches (2,219 of 2,242)
+against the 90 % target, and all 60 of the test plan's cover points were hit. The E3 and DS3 logic is in
+``cpd_top`` and is exercised by the top-level cases as well as the unit benches. The table below gives the
+figures per unit. The exclusions and their reasons are in ``dv/coverage/exclusions.tsv``.
 ``dv/coverage/report.py`` fails on an unhit or absent plan cover point. The method and the cover points are
 described in ``doc/verification.rst``.
 
@@ -332,10 +340,10 @@ described in ``doc/verification.rst``.
      - 61
      - 62
    * - ``desync``
-     - 390
-     - 396
-     - 331
-     - 348
+     - 440
+     - 440
+     - 375
+     - 380
    * - ``hopath``
      - 383
      - 383
@@ -347,28 +355,28 @@ described in ``doc/verification.rst``.
      - 120
      - 122
    * - ``host``
-     - 544
-     - 545
-     - 180
-     - 180
+     - 556
+     - 557
+     - 184
+     - 184
    * - ``lorx``
-     - 588
-     - 588
-     - 377
-     - 382
+     - 725
+     - 727
+     - 481
+     - 486
    * - ``mapper``
-     - 326
-     - 329
-     - 312
-     - 314
+     - 402
+     - 407
+     - 368
+     - 372
    * - ``rxline``
      - 298
      - 298
-     - 160
+     - 161
      - 164
    * - top (``cpd_top``, ``cpd_pkg``)
-     - 29
-     - 29
+     - 30
+     - 30
      - 0
      - 0
    * - ``txsoh``
@@ -377,15 +385,15 @@ described in ``doc/verification.rst``.
      - 74
      - 74
    * - ``vc12xc``
-     - 214
-     - 214
-     - 105
-     - 106
+     - 336
+     - 336
+     - 169
+     - 170
    * - Total
-     - 3220
-     - 3231
-     - 1946
-     - 1980
+     - 3618
+     - 3627
+     - 2219
+     - 2242
 
 .. list-table:: Exclusions applied
    :header-rows: 1
@@ -396,12 +404,12 @@ described in ``doc/verification.rst``.
      - Branches
      - Reason
    * - ``rtl/*.sv`` ```ifndef SYNTHESIS``
-     - 60
-     - 36
+     - 66
+     - 40
      - Assertion support logic, never synthesized
    * - ``rtl/*.sv`` ``/\breturn\b/``
-     - 130
-     - 128
+     - 146
+     - 148
      - Function arms that return, not counted by Verilator 5.052
    * - ``rtl/cpd_pkg.sv`` ``*``
      - 65
@@ -409,7 +417,7 @@ described in ``doc/verification.rst``.
      - Package functions, constants built during elaboration or inlined at callers
    * - ``rtl/host/cpd_host_counters.sv`` ``function pend_width``
      - 4
-     - 8
+     - 12
      - Sets counter widths during elaboration only
 
 The points left unhit are single arms. They include the idle read cycle of the dual-clock RAM, the wrap of
@@ -947,6 +955,12 @@ built, or a weakness found by a test, a review or reasoning.
        lane's own frame starts since reset, which match the transmit frame count only when both leave reset
        together. For about five cycles after a flip the mapper's E1 ingress still uses the old mode of a
        group, which reaches no output.
+   * - CI time
+     - A two-core clean-clone ``.ci/run`` takes 80.4 min at bc589d5, over the 75 min aimed at (62.2 min
+       before the E3 and DS3 paths were wired in). The new top-level and unit cases add about 25 CPU minutes,
+       and every top-level case of the small build runs about a quarter slower on the larger model (a
+       ``framing`` case took 24.4 s against 18.2 s on the release RTL, one run each). The fixes are to cut the
+       simulation cost of the new logic's wide per-cycle selects and to move cases to ``make test-release``.
    * - E3 and DS3
      - The new logic (group and TUG-3 tables, group selectors, the mapper's table scan and TUG-3
        multiplexer, the lanes' VC-3 path and trace store, the desynchronizer's rate decode and egress

@@ -104,8 +104,9 @@ CI runs `.ci/run`, which runs `make lint` and `make elab` side by side and then 
 and its report, with `make formal` and `make mutants` beside the tests. CI does not run the 24 release
 cases, which take over an hour of CPU together and would take a two-core CI run past the 75 minutes it
 aims at. They run with `make test-release` before each release. On two cores (`taskset -c 0,1`,
-`JOBS=2`) a clean-clone `.ci/run` takes 62.2 minutes (commit d024254), and on eight cores it took 19.9
-minutes at 4e10f6f, before the E3 and DS3 unit benches were added (about 3 CPU minutes). `make synth`,
+`JOBS=2`) a clean-clone `.ci/run` takes 80.4 minutes at bc589d5, which misses the 75 minutes aimed at
+(62.2 minutes before the E3 and DS3 paths were wired in, at d024254), and on eight cores it took 19.9
+minutes at 4e10f6f, before the E3 and DS3 unit benches were added. `make synth`,
 `make pnr` and `make gates` need the OpenROAD flow in `$FLOW_HOME` and run outside CI.
 
 ## Status

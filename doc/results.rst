@@ -621,7 +621,7 @@ unbuffered, so only data pins are timed and the slack is an estimate of logic de
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 24 38 38
 
    * - Item
      - eee167d (E3 and DS3)

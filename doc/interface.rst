@@ -109,7 +109,8 @@ Ports
      - out
      - ``E1_W``
      - ``tx_clk``
-     - Slot visited in this cycle, advancing by one every cycle modulo 63 x N.
+     - Slot visited in this cycle, advancing by one every cycle modulo 63 x N. Its value is free for the
+       first 64 cycles after the transmit domain leaves reset, in which no byte is issued.
    * - ``trib_out_valid``
      - out
      - 1
@@ -173,6 +174,8 @@ not follow the previous one is counted, raises the sequence-error event and is i
 three visits, and the block resynchronizes on the new value. For 4 x 63 x N cycles after the transmit domain
 leaves reset the mapper clears its RAMs and ignores every visit. A visit carries at most one byte. The byte
 must be offered at the first visit after its last bit has arrived, and bytes of one E1 are offered in order.
+A bit has arrived at the end of its bit period, so a byte stamped s is offered at the first visit after TTB
+instant s + 128.
 
 The ingress stamp of a byte is the TTB instant at which its first bit arrived on that E1's own clock. An E1
 that runs fast therefore shows stamps advancing by slightly less than 128 per byte. The block uses the stamps
@@ -276,11 +279,18 @@ wait-to-restore time starts again once no request is left.
 
 A resume time is counted from the instant the defect is declared, or for a command or the end of
 wait-to-restore from the instant the selector moves. From then until the E1 resumes it carries all-ones.
+The MSP selector follows ITU-T G.841, Types and characteristics of SDH network protection architectures,
+and takes its requests from section defects only. After LOS, LOF or MS-AIS of the working line, the end of
+an MSP wait-to-restore can therefore return the selector before that line's AU-4 has left AU-AIS and its
+TU-12 pointers have been taken. The 8-frame bound holds there only when ``wtr_frames`` is 24 or more. With a
+shorter wait-to-restore the E1s resume once the line's pointers have recovered.
 
 Every MSP switch is a hit, whatever moved the selector (forced or manual command, SD, SF or the end of
 wait-to-restore). The VC-4s that it moves are the drop copy slots whose source is the MSP-selected line,
 and the rule below applies to every E1 whose selected SNCP copy is dropped from one of them. A change of a
-drop copy slot's source to a line VC-4 by a new slot map is a hit in the same way.
+drop copy slot's source to a line VC-4 by a new slot map is a hit in the same way. The slot map left by a
+transmit reset counts as a new slot map, so ``TBL_LO_STS`` word 0 bit 15 (and ``TBL_VC3_STS`` word 0 bit 16)
+can show a hit for up to 5 frames after the reset.
 
 * The E1 sends bits of the old line, in order, in no byte issued later than 3 x 63 x N cycles after the
   selector moves.
@@ -456,7 +466,7 @@ the figures they measured.
        phase steps of at most 1/8 UI and is absorbed within 64 frames.
    * - Jitter
      - Without pointer activity, and with tributary offsets up to 50 ppm, output phase stays within 0.25 UI
-       peak-to-peak over any 32 frames.
+       peak-to-peak over any 32 frames, from 64 frames after the path starts.
    * - SNCP hand-over
      - Egress phase steps of at most 1/8 UI and a total movement of at most 8 UI across a hand-over, and
        0.25 UI peak-to-peak over any 32 frames from 64 frames after it.
@@ -753,8 +763,9 @@ VC-4 shows without the AIS enable of that defect. When the
 drop copy slot's source changes (an MSP switch or a new slot map) and when a TUG-3 becomes TU-3-structured,
 the interpreter arms fast acquisition. The first pointer word after that whose NDF is enabled or normal and
 whose value is 0 to 764 puts it into NORM at that pointer from any state, as an NDF does, and any other word
-disarms it. While armed, the TU-3 shows TU-3 AIS to the selector, and to the host as well unless the change
-was to a line source, as a TU-12 does in the same wait.
+disarms it. While armed, the TU-3 shows TU-3 AIS to the selector. Only a change of the copy's slot source to
+a line VC-4 hides the armed state from the host, as for a TU-12 in the same wait. A structure change alone
+shows TU-3 AIS to the host while armed.
 
 An upstream AU-4 NDF that moves J1 ends the VC-4 in progress early, and its TU-3s lose the bytes that it would
 still have carried, possibly including H1 or H2. The group then skips the bits of the lost bytes once and
@@ -1089,7 +1100,7 @@ that the block's pointer generator makes for a line offset included), and any SN
        steps of at most 1/8 UI and is absorbed within 64 frames.
    * - Jitter
      - Without pointer activity, and with tributary offsets up to 20 ppm, output phase stays within 0.25 UI
-       peak-to-peak over any 32 frames.
+       peak-to-peak over any 32 frames, from 64 frames after the path starts.
    * - Protection
      - The SNCP selector of a group moves within 1 frame of the defect being declared, and the tributary
        resumes within 8 frames.

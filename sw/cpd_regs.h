@@ -45,6 +45,17 @@
 #define CPD_TBL_MAPPER             11u
 #define CPD_TBL_COUNTERS           12u
 #define CPD_TBL_HO_STS             13u
+/* TBL_HO_STS word: status bits in the reverse order of HO_STS */
+#define CPD_TBL_HO_STS_AIS         (1u << 7)
+#define CPD_TBL_HO_STS_LOP         (1u << 6)
+#define CPD_TBL_HO_STS_TIM         (1u << 5)
+#define CPD_TBL_HO_STS_UNEQ        (1u << 4)
+#define CPD_TBL_HO_STS_PLM         (1u << 3)
+#define CPD_TBL_HO_STS_RDI         (1u << 2)
+#define CPD_TBL_HO_STS_LOM         (1u << 1)
+#define CPD_TBL_HO_STS_CONCAT      (1u << 0)
+#define CPD_TBL_HO_STS_C2(v)       (((v) >> 8) & 0xFFu)
+#define CPD_TBL_HO_STS_H4_ERR(v)   (((v) >> 16) & 0xFFFFu)
 #define CPD_TBL_TUG3               14u
 #define CPD_TBL_VC3_STS            15u
 #define CPD_TBL_VC3_J1_TX          16u

@@ -363,7 +363,8 @@ index outside the ranges below is refused with ``err``.
      - read only, reset 0x00
    * - ``TBL_HO_STS`` (13)
      - bits 3:0 slot, 10 line
-     - bits 7:0 ``sts_o`` of the slot, 15:8 accepted C2, 31:16 H4 sequence errors (wrapping)
+     - bits 7:0 ``sts_o`` of the slot as AU-AIS (7), LOP (6), TIM (5), UNEQ (4), PLM (3), RDI (2), LOM (1)
+       and concatenation (0), the reverse of ``HO_STS``, 15:8 accepted C2, 31:16 H4 sequence errors (wrapping)
      - read only
 
 Writes and reads of the two-bank tables go to the shadow bank. After ``commit_i`` the banks swap at the

@@ -175,8 +175,9 @@ Ingress and store
 The ingress bus must visit E1 (slot + 1) modulo 63N in the cycle after slot. A visit that breaks the
 sequence raises ``seq_err_o`` in the next cycle and is ignored, and the three visits after it are ignored
 too. The sequence is then taken up from the new value. A slot value of 63N or more is a break and is not
-taken as the new sequence. Holding off the three visits keeps a repeated E1 from meeting its own write in the
-state RAM pipeline.
+taken as the new sequence. After such a visit the sequence continues as if the visit had carried the
+expected slot. Holding off the three visits keeps a repeated E1 from meeting its own write in the state RAM
+pipeline.
 
 An ingress stamp is the TTB value, in sixteenths of a nominal UI, at which the first bit of the byte arrived
 on the E1's own clock, modulo 2^16. A byte is offered at the first visit after its last bit has arrived, at
@@ -243,7 +244,8 @@ re-centres the store.
 
 A position for which the add table names no E1 carries an unequipped TU-12: the valid pointer, V5 with
 signal label 000 and the BIP-2 of the previous VC-12, and zero in every other byte. An unequipped V5 sets the
-position's C bits to C1 = 1 and C2 = 0.
+position's C bits to C1 = 1 and C2 = 0. When a position becomes unequipped inside a VC-12, the rest of that
+VC-12 is free and the next VC-12 is unequipped.
 
 The C bits of a VC-12 are decided at its V5 and hold to its end. A position that becomes equipped inside a
 VC-12 therefore sends, from its first equipped byte to the end of that VC-12, ones in every data bit and in

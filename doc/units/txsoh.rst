@@ -113,8 +113,9 @@ LOS, LOF or MS-AIS in ``line_sts_i[p]``. K2 bits 6 to 8 are then 110, and otherw
 ``cfg_i[p].k2``. Forced MS-AIS overrides both, as below.
 
 Each ``rpt_valid_i[p]`` adds ``rpt_i[p].b2_err`` to a pending count, which is limited to 24 at STM-1 and
-255 at STM-16. The M1 byte sends the pending count and clears it, so every report is sent exactly once,
-and an M1 with no report since the previous one carries 0.
+255 at STM-16. The M1 byte sends the pending count and clears it, and an M1 with no report since the
+previous one carries 0. The count is cleared at the M1 byte also while forced MS-AIS sends that byte as
+all-ones, so the reports counted into it are never sent. Outside forced MS-AIS every report is sent once.
 
 At every D byte of a port, a byte is taken from the head of that port's DCCR (row 2) or DCCM (rows 5 to 7)
 FIFO with ``dcc_pop_o`` when ``dcc_avail_i`` is set. When the FIFO is empty the idle byte 0x7E is sent.

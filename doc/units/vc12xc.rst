@@ -366,14 +366,15 @@ is acted on at once. The defect must stay present at every evaluation, or the ho
    * - None, on B, non-revertive
      - B
    * - None, on B, revertive
-     - B while wait-to-restore runs, then A
+     - A at once after a clear command, otherwise B while wait-to-restore runs, then A
    * - None, on A
      - A
 
 Wait-to-restore starts at the first evaluation on B with no request and runs for ``cfg_i.wtr_frames``
 frames counted like the hold-off (between ``wtr_frames`` - 1 and ``wtr_frames``). Any request stops it. A
-``wtr_frames`` of 0 reverts at once. Writing the clear command (0) while wait-to-restore runs reverts at
-the next evaluation.
+``wtr_frames`` of 0 reverts at once. A clear command (0) that finds a revertive selection on B with no
+request returns it to A at the next evaluation, with no wait-to-restore. This covers
+the clear that ends a forced or manual switch to B and a clear written while wait-to-restore runs.
 
 Timers
 ~~~~~~

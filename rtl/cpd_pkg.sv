@@ -368,6 +368,8 @@ package cpd_pkg;
   localparam int signed DESYNC_AVAIL_MIN = 2;
   localparam int signed DESYNC_AVAIL_MAX = 24;
   localparam logic [31:0] DESYNC_P_NOM = 32'h8000_0000;
+  // mean age of the last beat at an E1 visit, in TTB units
+  localparam int unsigned DESYNC_BEAT_AGE = 60 + (10 * 2048 + 1215 * N / 2) / (1215 * N);
 
   typedef struct packed {
     logic                           run;
@@ -397,6 +399,7 @@ package cpd_pkg;
     logic                   lbit;
     logic                   fresh;
     logic                   handover;
+    logic                   entry;
     tpos_t                  x_pos;
     logic [DESYNC_RD_W-1:0] x_rd;
     logic [2:0]             x_lag;

@@ -29,6 +29,11 @@ def signed(value, bits):
     return value - (1 << bits) if value >> (bits - 1) else value
 
 
+def beat_age(n):
+    """Mean age of the last beat at a visit, in TTB units."""
+    return 60 + (10 * 2048 + 1215 * n // 2) // (1215 * n)
+
+
 def sat_acc(value):
     return max(ACC_MIN, min(ACC_MAX, value))
 
@@ -166,9 +171,10 @@ class Nco:
 class EgressLoop:
     """One E1 of the egress side, steps 1 to 12 of a visit, bit for bit."""
 
-    def __init__(self, cfg=None):
+    def __init__(self, cfg=None, n=1):
         self.cfg = cfg or DesyncConfig()
         self.nco = Nco()
+        self.beat_age = beat_age(n)
 
     def _recentre(self, y, pos_y, pub):
         s = self.nco
@@ -225,6 +231,7 @@ class EgressLoop:
 
         # squelch, AIS exit, hand-over
         old = None
+        entry = False
         if squelch:
             s.ais = 1
             s.lane = y
@@ -232,7 +239,7 @@ class EgressLoop:
             s.I = (pub_y.W >> 3) & 0x1FFF
             s.lag = 0
         elif s.ais:
-            self._recentre(y, pos_y, pub_y)
+            entry = self._recentre(y, pos_y, pub_y)
         elif y != s.lane:
             # each copy's corrected fill is carried forward from its last beat, one sixteenth per TTB unit,
             # and the new copy is entered at the nearest bit
@@ -273,10 +280,14 @@ class EgressLoop:
                 s.slips += 1
                 old = None
                 data_visit = self._recentre(y, pos_y, pub_y)
+                entry = data_visit
 
         # fill, error, loop filter, leak
         if data_visit:
             fill = signed(16 * pub_y.W - pub_y.R - 128 * s.I + 16 * s.lag, 20) + signed((s.T >> 24) - t, 16)
+            # the phase found on entry goes to the leak accumulator, so the loop filter starts from zero error
+            if entry:
+                s.acc = sat_acc((fill + ((t - pub_y.ttb) & 0xFFF) - self.beat_age - FILL_CENTRE) << 8)
             error = ((fill - FILL_CENTRE) << 8) - s.acc
             big = error << 16
             if s.acq:
@@ -287,7 +298,7 @@ class EgressLoop:
                 ki = cfg.ki_shift + KI_BASE
             s.P = max(P_MIN, min(P_MAX, s.P - (big >> ki)))
             period = max(P_MIN, min(P_MAX, s.P - (big >> kp)))
-            if leak_bit != s.lbit:
+            if leak_bit != s.lbit or s.acq:
                 if s.acc >= LEAK_Q:
                     s.acc -= LEAK_Q
                     s.T = (s.T - (1 << 24)) & T_MASK
@@ -330,11 +341,11 @@ class EgressLoop:
 class DesyncUnit:
     """Both lanes and every E1 of the unit, stepped cycle by cycle from a bench stimulus."""
 
-    def __init__(self, e1s, cfg):
+    def __init__(self, e1s, cfg, n=1):
         self.e1s = e1s
         self.cfg = cfg
         self.lanes = [[Destuffer() for _ in range(e1s)] for _ in range(2)]
-        self.loops = [EgressLoop(cfg) for _ in range(e1s)]
+        self.loops = [EgressLoop(cfg, n) for _ in range(e1s)]
         self.pending = []
         self.half = 0
 
@@ -372,10 +383,10 @@ def run_unit(stim, sel, cfg, rst_n=None, leak_schedule=(), trace=None):
     out = []
     slips = []
     ready_at = None
-    unit = DesyncUnit(stim.e1s, cfg)
+    unit = DesyncUnit(stim.e1s, cfg, n)
     for c in range(stim.cycles):
         if not rst_n[c]:
-            unit = DesyncUnit(stim.e1s, cfg)
+            unit = DesyncUnit(stim.e1s, cfg, n)
             out = [r for r in out if r[0] < c]
             ready_at = None
             continue
@@ -482,7 +493,7 @@ class DropChain:
             for cycle, kind, beat in events:
                 if kind == 0:
                     mfi, data, (inc, dec) = beat
-                    self.destuffer.beat(mfi, data, frame & 0xFFFF, self.data.pointer, inc, dec)
+                    self.destuffer.beat(mfi, data, frame & 0xFFFF, self.data.pointer, inc, dec, self.ttb(cycle))
                     continue
                 half_frames = -(-cycle // self.HALF)
                 leak_bit = (half_frames >> self.loop.cfg.leak_rate) & 1

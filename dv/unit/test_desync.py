@@ -1,9 +1,11 @@
 """Desynchronizer testbench: C-12 sources through both lanes, checked against the source E1 timelines."""
 
 import sys
+from functools import lru_cache
 from pathlib import Path
 
 import numpy as np
+import pytest
 
 import cocotb
 from cocotb.clock import Clock
@@ -18,6 +20,7 @@ from desync_stim import Path as TuPath, Stimulus  # noqa: E402
 
 HERE = Path(__file__).resolve().parent
 LOOP_CFG = dict(leak_rate=0, acq_frames=120, kp_shift=6, ki_shift=12, acq_kp_shift=2, acq_ki_shift=3)
+RESET_CFG = dict(leak_rate=0, acq_frames=16, kp_shift=6, ki_shift=12, acq_kp_shift=3, acq_ki_shift=8)
 
 
 @cocotb.test()
@@ -361,9 +364,9 @@ def test_desync_protection():
             assert abs(drift) <= 4.5, f"E1 {e1}: phase moved {drift:.3f} UI after the hand-over"
 
 
-def compare_with_model(stim, sel, rst_n, out, slips, leak_schedule=(), trace=None):
+def compare_with_model(stim, sel, rst_n, out, slips, leak_schedule=(), trace=None, cfg=LOOP_CFG):
     """Every egress byte, stamp and slip against the loop model written from the unit document."""
-    model_out, model_slips = run_unit(stim, sel, LOOP_CFG, rst_n, leak_schedule, trace)
+    model_out, model_slips = run_unit(stim, sel, cfg, rst_n, leak_schedule, trace)
     model = {(c, e): (d, s) for c, e, d, s, _ in model_out if c < stim.cycles - 1}
     rtl = {(c, e): (d, s) for c, e, d, s, _ in out if c < stim.cycles - 1}
     diff = sorted(k for k in set(model) | set(rtl) if model.get(k) != rtl.get(k))
@@ -435,6 +438,61 @@ def test_desync_large_build():
         assert len(runs) == (2 if e1 == 517 else 1), f"E1 {e1}: runs {runs[:4]}"
     count, _ = compare_with_model(stim, sel, rst_n, out, slips)
     print(f"large build: {count} egress bytes equal to the model")
+
+
+START_PPM = tuple(range(-50, 55, 5))
+START_FRAMES = 140
+
+
+@lru_cache(maxsize=None)
+def path_start_run():
+    """63 E1s at 21 offsets from -50 to +50 ppm, each path starting after reset, at the reset loop settings.
+
+    Returns the stimulus, the egress records by E1, and the phase of every E1 as (cycle, sixteenths).
+    """
+    stim = Stimulus(1, START_FRAMES, seed=53)
+    for e1 in range(stim.e1s):
+        src = stim.add_source(e1, START_PPM[e1 % len(START_PPM)])
+        stim.place(0, e1, TuPath(e1=e1, ptr=(e1 * 53 + 11) % 140), src)
+    sel = stim.selection()
+    rst_n = np.ones(stim.cycles, dtype=np.int64)
+    rst_n[:4] = 0
+    out, slips, _ = run_rtl("desync_path_start", stim, sel, rst_n, RESET_CFG, seed=19)
+    assert not slips, f"slips at cycles {slips[:8]}"
+    per = egress_by_e1(out)
+    phase = {}
+    for e1 in range(stim.e1s):
+        rows = per[e1]
+        src = stim.sources[e1]
+        k = align(rows, source_bytes(src))
+        runs = runs_of(k)
+        assert len(runs) == 1 and runs[0][1] >= len(rows) - 2, f"E1 {e1}: data runs {runs[:4]}"
+        assert all(r[1] == 0xFF for r in rows[:runs[0][0]]), f"E1 {e1}: non-AIS byte before the path started"
+        phase[e1] = phases(1, rows, k, src)
+    return stim, sel, rst_n, out, slips, per, phase
+
+
+def test_desync_path_start_reset_settings():
+    """Path starts at the reset loop settings: order, issue rule and every byte against the model."""
+    stim, sel, rst_n, out, slips, per, phase = path_start_run()
+    check_port_rules(1, per, range(stim.e1s))
+    count, _ = compare_with_model(stim, sel, rst_n, out, slips, cfg=RESET_CFG)
+    print(f"{count} egress bytes equal to the model")
+    fc = stim.frame_cycles
+    print("phase against the source, UI peak-to-peak over any 32 frames from frame 64, no fitted line:")
+    for ppm in START_PPM:
+        values = [peak_to_peak(phase[e1], fc, 64) for e1 in range(stim.e1s) if START_PPM[e1 % len(START_PPM)] == ppm]
+        print(f"  {ppm:+3d} ppm: worst {max(values):.3f} over {len(values)} E1s")
+
+
+@pytest.mark.xfail(strict=True, reason="missed target: the period word is not known 64 frames after a path "
+                                       "start, so offsets of 25 ppm and more move by more than 0.25 UI")
+def test_desync_path_start_settling():
+    """Every E1 within 0.25 UI peak-to-peak over any 32 frames from 64 frames after its path start."""
+    stim, _, _, _, _, _, phase = path_start_run()
+    worst = max(peak_to_peak(phase[e1], stim.frame_cycles, 64) for e1 in range(stim.e1s))
+    print(f"worst {worst:.3f} UI")
+    assert worst <= 0.25, f"{worst:.3f} UI peak-to-peak from frame 64"
 
 
 HANDOVER_PAIRS = {
@@ -540,6 +598,8 @@ def test_desync_handover_phase():
 # leak bit after the first visit
 LEAK_WINDOWS = (2, 3, 4, 8, 16, 32, 48, 128)
 LEAK_FIRST = 16
+# acquisition leaks on every visit, so it must end before the first window
+LEAK_CFG = dict(LOOP_CFG, acq_frames=8)
 LEAK_ADJUST = {
     # E1: (pointer, adjustment), taken in the frame with V3 just before the window of leak_rate E1;
     # pointers 17, 5, 60 and 90 put data next to the V bytes
@@ -574,9 +634,9 @@ def test_desync_leak_rates_and_overflow():
     sel = stim.selection()
     rst_n = np.ones(stim.cycles, dtype=np.int64)
     rst_n[:4] = 0
-    out, slips, _ = run_rtl("desync_leak", stim, sel, rst_n, LOOP_CFG, seed=17, leak_schedule=schedule)
+    out, slips, _ = run_rtl("desync_leak", stim, sel, rst_n, LEAK_CFG, seed=17, leak_schedule=schedule)
     trace = {e1: [] for e1 in LEAK_ADJUST}
-    count, model_slips = compare_with_model(stim, sel, rst_n, out, slips, schedule, trace)
+    count, model_slips = compare_with_model(stim, sel, rst_n, out, slips, schedule, trace, LEAK_CFG)
     print(f"{count} egress bytes equal to the model across leak rates 0 to 7")
     per = egress_by_e1(out)
     check_port_rules(1, per, range(stim.e1s))

@@ -256,6 +256,7 @@ module cpd_desync_egress
         v3_w.st.seen = v2.py.adj;
         v3_w.st.acq  = cfg_i.acq_frames;
         v3_w.st.ais  = 1'b0;
+        v3_w.entry   = 1'b1;
       end
     end else if (v2.sel_b != v2.st.lane) begin
       v3_w.st.lane = v2.sel_b;
@@ -332,9 +333,11 @@ module cpd_desync_egress
   // E5: slip re-centre
   visit_t v5;
   nco_t   st5_w;
+  logic   entry5_w;
 
   always_comb begin
     st5_w = v4.st;
+    entry5_w = v4.entry;
     // a store that ran dry keeps its read count and sends all-ones until 13 bytes that never left
     // have arrived, because re-centring on bytes already read would replay them
     if (v4.slip) begin
@@ -344,6 +347,7 @@ module cpd_desync_egress
         st5_w.acc  = '0;
         st5_w.seen = v4.py.adj;
         st5_w.acq  = cfg_i.acq_frames;
+        entry5_w   = 1'b1;
       end else begin
         st5_w.ais = 1'b1;
         st5_w.acc = '0;
@@ -359,6 +363,7 @@ module cpd_desync_egress
       v5.st       <= st5_w;
       v5.data     <= !st5_w.ais;
       v5.handover <= v4.handover && !v4.slip;
+      v5.entry    <= entry5_w && !st5_w.ais;
     end
   end
 

@@ -56,6 +56,8 @@ module cpd_desync_loop
   localparam logic [P_W-1:0] P_MAX = 'h8800_0000;
   localparam int signed LEAK_Q = 256;
   localparam int unsigned LEAK_SHIFT = $clog2(LEAK_Q);
+  localparam int signed ACC_MAX = (1 << (DESYNC_ACC_W - 1)) - 1;
+  localparam int signed ACC_MIN = -(1 << (DESYNC_ACC_W - 1));
   localparam int unsigned KP_BASE = 6;
   localparam int unsigned KI_BASE = 15;
 
@@ -65,6 +67,7 @@ module cpd_desync_loop
   typedef cpd_desync_visit_t visit_t;
   typedef logic [P_W-1:0] period_t;
   typedef logic signed [WIDE_W-1:0] wide_t;
+  typedef logic signed [ERR_W-1:0] err_t;
 
   localparam wide_t WIDE_P_MIN = wide_t'(P_MIN);
   localparam wide_t WIDE_P_MAX = wide_t'(P_MAX);
@@ -75,38 +78,62 @@ module cpd_desync_loop
     return v[P_W-1:0];
   endfunction
 
+  function automatic acc_t acc_clamp(input err_t v);
+    if (v > err_t'(ACC_MAX)) return acc_t'(ACC_MAX);
+    if (v < err_t'(ACC_MIN)) return acc_t'(ACC_MIN);
+    return acc_t'(v);
+  endfunction
+
   // E6: fill
-  visit_t                    v6;
-  ttb_t                      now_q;
-  logic signed [ FILL_W-1:0] fill_q;
-  logic        [    T_W-1:0] t6_w;
-  logic        [PHASE_W-1:0] phase_w;
-  logic        [ LEAD_W-1:0] lead_w;
+  visit_t                         v6;
+  ttb_t                           now_q;
+  logic signed [      FILL_W-1:0] fill_q;
+  logic signed [      FILL_W-1:0] entry_fill_q;
+  logic        [         T_W-1:0] t6_w;
+  logic        [     PHASE_W-1:0] phase_w;
+  logic        [      LEAD_W-1:0] lead_w;
+  logic        [DESYNC_TTB_W-1:0] age_w;
+  logic signed [      FILL_W-1:0] fill_w;
 
   always_comb begin
     t6_w = visit_i.fresh ? {ttb_i + ttb_t'(EGRESS_LEAD - 1), FRAC'(0)} : visit_i.st.t;
     phase_w = (PHASE_W'(visit_i.py.wbits) << TICK_W) - PHASE_W'($signed(visit_i.py.gap)) -
         (PHASE_W'(visit_i.st.rd) << (BYTE_SHIFT + TICK_W)) + (PHASE_W'(visit_i.st.lag) << TICK_W);
     lead_w = t6_w[T_W-1:FRAC] - ttb_i;
+    age_w = DESYNC_TTB_W'(ttb_i) - visit_i.py.ttb;
+    fill_w = FILL_W'($signed(phase_w)) + FILL_W'($signed(lead_w));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      v6     <= '0;
-      now_q  <= '0;
-      fill_q <= '0;
+      v6           <= '0;
+      now_q        <= '0;
+      fill_q       <= '0;
+      entry_fill_q <= '0;
     end else begin
-      v6      <= visit_i;
+      v6 <= visit_i;
       v6.st.t <= t6_w;
-      now_q   <= ttb_i;
-      fill_q  <= FILL_W'($signed(phase_w)) + FILL_W'($signed(lead_w));
+      now_q <= ttb_i;
+      fill_q <= fill_w;
+      entry_fill_q <= fill_w + FILL_W'(age_w) - FILL_W'(DESYNC_BEAT_AGE);
     end
   end
 
   // E7: error
-  visit_t                  v7;
-  ttb_t                    now7_q;
-  logic signed [ERR_W-1:0] err_q;
+  visit_t v7;
+  ttb_t   now7_q;
+  err_t   err_q;
+  err_t   dev_w;
+  err_t   entry_dev_w;
+  acc_t   acc7_w;
+
+  // an entry visit moves its whole fill offset to the leak accumulator, measured with the age of the last
+  // beat added so that the single sample does not carry the staircase of the beats
+  always_comb begin
+    dev_w = (err_t'(fill_q) - err_t'(FILL_CENTRE)) <<< LEAK_SHIFT;
+    entry_dev_w = (err_t'(entry_fill_q) - err_t'(FILL_CENTRE)) <<< LEAK_SHIFT;
+    acc7_w = (v6.data && v6.entry) ? acc_clamp(entry_dev_w) : v6.st.acc;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -114,9 +141,10 @@ module cpd_desync_loop
       now7_q <= '0;
       err_q  <= '0;
     end else begin
-      v7     <= v6;
-      now7_q <= now_q;
-      err_q  <= ((ERR_W'(fill_q) - ERR_W'(FILL_CENTRE)) <<< LEAK_SHIFT) - ERR_W'(v6.st.acc);
+      v7        <= v6;
+      v7.st.acc <= acc7_w;
+      now7_q    <= now_q;
+      err_q     <= dev_w - err_t'(acc7_w);
     end
   end
 
@@ -194,7 +222,7 @@ module cpd_desync_loop
 
   always_comb begin
     st10_w = v9.st;
-    if (v9.data && (v9.lbit != v9.st.lbit)) begin
+    if (v9.data && ((v9.lbit != v9.st.lbit) || (v9.st.acq != '0))) begin
       if (v9.st.acc >= acc_t'(LEAK_Q)) begin
         st10_w.acc = v9.st.acc - acc_t'(LEAK_Q);
         st10_w.t   = v9.st.t - (T_W'(1) << FRAC);

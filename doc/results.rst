@@ -1122,6 +1122,15 @@ built, or a weakness found by a test, a review or reasoning.
        peak-to-peak from frame 240 with the reset loop settings, and 0.184 UI with the bench's own acquisition
        settings. After an SNCP hand-over a residue under 1 UI is left to the loop, which leaves the settled
        jitter at +50 ppm between 0.19 and 0.25 UI (0.233 UI worst at the top level).
+   * - Desynchronizer
+     - Missed target. Measured against the source from 64 frames after a path start at the reset loop
+       settings, with no fitted line, an E1 moves by up to 0.431 UI within 32 frames in the unit bench
+       (+45 ppm, ``test_desync_path_start_settling``, a strict expected failure). It stays within 0.25 UI
+       from -35 to +15 ppm only. In the model, over 105 runs at 21 offsets and random justification phases,
+       the worst is 0.433 UI from frame 64, 0.308 UI from frame 100 and 0.244 UI from frame 150 (the
+       misses at -50 and +50 ppm of ``test_phase_settled_64_frames_after_path_start`` are strict expected
+       failures too). The first 64 frames hold at most one C-12 justification, so the period word is not
+       known when acquisition ends and settles with the tracking gains.
    * - Mapper
      - An E1 that stops abruptly can cost one counted slip. An upstream that offers a byte one visit later
        than the specification allows leaves about 33 bits of margin from empty (estimate, not measured).

@@ -486,7 +486,7 @@ def test_desync_path_start_reset_settings():
 
 
 @pytest.mark.xfail(strict=True, reason="missed target: the period word is not known 64 frames after a path "
-                                       "start, so offsets of 25 ppm and more move by more than 0.25 UI")
+                                       "start, so offsets of 20 ppm and more move by more than 0.25 UI")
 def test_desync_path_start_settling():
     """Every E1 within 0.25 UI peak-to-peak over any 32 frames from 64 frames after its path start."""
     stim, _, _, _, _, _, phase = path_start_run()

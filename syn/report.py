@@ -1,10 +1,20 @@
 #!/usr/bin/env python3
-"""Summarize the ASAP7 flow reports of make synth or make pnr and fail on a missing section."""
+"""Summarize the ASAP7 flow reports of make synth or make pnr and fail where a target is missed."""
 import re
 import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
+SLACK = r"wns (\S+) tns (\S+) failing (\d+)"
+LINES = {
+    "clocks": re.compile(r"clocks (.+)"),
+    "size": re.compile(r"size cells (\d+) macros (\d+) area_um2 ([\d.]+)"),
+    "route": re.compile(r"route nets (\d+) unrouted (\d+)"),
+    "slack": re.compile(rf"slack (WC|BC) (\S+) (setup|hold) {SLACK}"),
+    "crossing": re.compile(rf"crossing (WC|BC) {SLACK}"),
+    "async": re.compile(rf"async (WC|BC) (recovery|removal) {SLACK}"),
+}
+KEY_FIELDS = {"slack": 3, "crossing": 1, "async": 2}
 
 
 def fail(message):
@@ -18,72 +28,106 @@ def read(path):
     return path.read_text()
 
 
-def slack_table(text):
-    """Print the slack lines and return the worst setup and hold slack over both corners."""
-    worst = {"setup": None, "hold": None}
-    clocks = re.search(r"^clocks (.+)$", text, re.M)
-    if not clocks:
+def parse(text):
+    """Sort the lines of the OpenSTA report by kind, keyed by their leading fields."""
+    found = {kind: {} for kind in LINES}
+    for number, line in enumerate(text.splitlines(), 1):
+        for kind, pattern in LINES.items():
+            match = pattern.fullmatch(line)
+            if match:
+                break
+        else:
+            fail(f"unparsed line {number}: {line!r}")
+        fields = match.groups()
+        key = fields[:KEY_FIELDS.get(kind, 0)]
+        if key in found[kind]:
+            fail(f"repeated line {number}: {line!r}")
+        found[kind][key] = fields[len(key):]
+    return found
+
+
+def wns(fields, what):
+    if fields[0] == "none":
+        fail(f"no {what} path found")
+    try:
+        return float(fields[0]), float(fields[1]), int(fields[2])
+    except ValueError:
+        fail(f"unreadable slack for {what}: {' '.join(fields)}")
+
+
+def slack_table(found, checks):
+    """Print the slack table and return the worst slack of each check over both corners."""
+    if () not in found["clocks"]:
         fail("no clock list")
-    print(f"{'corner':6} {'clock':9} {'check':5} {'WNS ps':>9} {'TNS ps':>12} {'failing':>8}")
+    clocks = found["clocks"][()][0].split()
+    rows = []
     for corner in CORNERS:
-        for clock in clocks[1].split():
+        for clock in clocks:
             for check in ("setup", "hold"):
-                line = re.search(rf"^slack {corner} {clock} {check} wns (\S+) tns (\S+) failing (\d+)$",
-                                 text, re.M)
-                if not line:
+                fields = found["slack"].get((corner, clock, check))
+                if fields is None:
                     fail(f"no {check} slack for {clock} at {corner}")
-                if line[1] == "none":
-                    fail(f"no {check} path found for {clock} at {corner}")
-                wns = float(line[1])
-                print(f"{corner:6} {clock:9} {check:5} {wns:9.1f} {float(line[2]):12.1f} {int(line[3]):8d}")
-                if worst[check] is None or wns < worst[check]:
-                    worst[check] = wns
-    if len(clocks[1].split()) > 1:
+                rows.append((corner, clock, check, *wns(fields, f"{check} {clock} {corner}")))
+    if len(clocks) > 1:
         for corner in CORNERS:
-            line = re.search(rf"^crossing {corner} wns (\S+) failing (\d+)$", text, re.M)
-            if not line or line[1] == "none":
-                fail(f"no clock crossing paths at {corner}")
-            wns = float(line[1])
-            print(f"{corner:6} {'crossing':9} {'setup':5} {wns:9.1f} {'':>12} {int(line[2]):8d}")
-            if wns < worst["setup"]:
-                worst["setup"] = wns
+            fields = found["crossing"].get((corner,))
+            if fields is None:
+                fail(f"no clock crossing line at {corner}")
+            rows.append((corner, "crossing", "setup", *wns(fields, f"clock crossing {corner}")))
+    for corner in CORNERS:
+        for check in checks:
+            fields = found["async"].get((corner, check))
+            if fields is None:
+                fail(f"no {check} slack at {corner}")
+            rows.append((corner, "async", check, *wns(fields, f"{check} {corner}")))
+
+    print(f"{'corner':6} {'clock':9} {'check':8} {'WNS ps':>9} {'TNS ps':>12} {'failing':>8}")
+    worst = {}
+    for corner, clock, check, slack, total, failing in rows:
+        print(f"{corner:6} {clock:9} {check:8} {slack:9.1f} {total:12.1f} {failing:8d}")
+        worst[check] = min(slack, worst.get(check, slack))
     return worst
 
 
-def size(text):
-    line = re.search(r"^size cells (\d+) macros (\d+) area_um2 ([\d.]+)$", text, re.M)
-    if not line:
+def size(found):
+    if () not in found["size"]:
         fail("no size line")
-    print(f"cells {line[1]}, macros {line[2]}, area {line[3]} um2")
+    cells, macros, area = found["size"][()]
+    print(f"cells {cells}, macros {macros}, area {area} um2")
+
+
+def verdict(worst, problems, passed):
+    for check, slack in worst.items():
+        if slack < 0:
+            problems.append(f"negative {check} slack {slack} ps")
+    if problems:
+        fail("targets missed: " + ", ".join(problems))
+    print(f"report: {passed}")
 
 
 def synth(reports):
-    text = read(reports / "cpd_sta_synth.rpt")
-    size(text)
-    slack_table(text)
+    found = parse(read(reports / "cpd_sta_synth.rpt"))
+    size(found)
+    worst = slack_table(found, ())
+    verdict(worst, [], "no negative setup or hold slack on data pins at WC and BC, no wire load")
 
 
 def pnr(reports):
-    text = read(reports / "cpd_sta_final.rpt")
-    size(text)
-    route = re.search(r"^route nets (\d+) unrouted (\d+)$", text, re.M)
-    if not route:
+    found = parse(read(reports / "cpd_sta_final.rpt"))
+    size(found)
+    if () not in found["route"]:
         fail("no routing line")
+    nets, unrouted = found["route"][()]
     drc = read(reports / "5_route_drc.rpt")
     violations = len(re.findall(r"violation type", drc))
-    print(f"nets {route[1]}, unrouted {route[2]}, router DRC violations {violations}")
-    worst = slack_table(text)
+    print(f"nets {nets}, unrouted {unrouted}, router DRC violations {violations}")
+    worst = slack_table(found, ("recovery", "removal"))
     problems = []
-    if int(route[2]):
-        problems.append(f"{route[2]} unrouted nets")
+    if int(unrouted):
+        problems.append(f"{unrouted} unrouted nets")
     if violations:
         problems.append(f"{violations} DRC violations")
-    for check in ("setup", "hold"):
-        if worst[check] < 0:
-            problems.append(f"negative {check} slack {worst[check]} ps")
-    if problems:
-        fail("pnr does not meet its targets: " + ", ".join(problems))
-    print("report: routed, DRC clean, no negative setup or hold slack at WC and BC")
+    verdict(worst, problems, "routed, DRC clean, no negative setup, hold, recovery or removal slack at WC and BC")
 
 
 def main():

@@ -52,10 +52,6 @@ foreach port [all_outputs] {
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R [all_inputs -no_clocks]
 set_load 2.0 [all_outputs]
 
-# each reset is asserted asynchronously and released through its own cpd_rst_sync, so the port
-# itself has no timing relation to any clock
-set_false_path -from [get_ports *rst_n]
-
 # Gray pointer crossings (cpd_gray_sync as u_wptr_sync and u_rptr_sync). A pointer bit that arrives later
 # than the next change of another bit can make the synchronized pointer skip a code, so each path from the
 # source gray register to the first destination flop is bounded to one period. Hold has no meaning between
@@ -110,8 +106,10 @@ if {[llength $level_to] > 0} {
   set_false_path -to $level_to
 }
 
-# Reset synchronizers (cpd_rst_sync) assert at once from any domain and release through their own two
-# flops, so the clear pins of those flops take no timing relation either.
+# Reset synchronizers (cpd_rst_sync). A reset port, or the reset of another domain, clears both flops at
+# any instant, and the release reaches the domain only through their data pins, so only the paths to these
+# clear pins are false. The synchronizer output stays timed for recovery and removal at every clear pin it
+# drives, as does the reset port of a unit laid out alone.
 set clear_pins [get_pins -quiet {*rst*.stage*/RESETN *rst*.stage*/SETN}]
 if {[llength $clear_pins] > 0} {
   set_false_path -to $clear_pins

@@ -85,8 +85,8 @@ pytest-xdist and NumPy (`dv/requirements.txt`).
 | `make coverage` | The tests with line, branch and cover-point coverage |
 | `make mutants` | Each row of `dv/mutants/mutants.tsv` against its test |
 | `make cells` | Generic cell count of one unit (`CELLS_UNIT`, `CELLS_BUILD`) |
-| `make synth` | OpenROAD synthesis of the large build with OpenSTA at WC and BC (`syn/README.rst`) |
-| `make pnr` | The OpenROAD flow on one unit of the small build (`PNR_UNIT`) |
+| `make synth` | OpenROAD synthesis of the large build, fails on negative setup or hold slack at WC or BC, and leaves recovery and removal to `make pnr` (`syn/README.rst`) |
+| `make pnr` | The OpenROAD flow on one unit of the small build (`PNR_UNIT`), fails on an unrouted net, a DRC violation or negative setup, hold, recovery or removal slack |
 | `make gates` | Netlist checks in Icarus and Verilator (`dv/gates/README.rst`) |
 
 CI runs `.ci/run`: lint and elaboration, then `make test` with coverage, with the proofs and mutants beside

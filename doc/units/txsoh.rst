@@ -50,6 +50,13 @@ Section overhead
 column from 9N on are taken from ``beat_i.data``. The other SOH bytes are generated as listed below, with
 columns counted from 0.
 
+The port settings on ``cfg_i`` are sampled in the cycle in which ``beat_i.pos.fs`` is set and hold for the
+whole frame that starts there, from row 0, column 0 to the last byte of row 8. The beats arrive behind the
+cross-connect, 23 cycles after the timing generator at STM-1 and 38 at STM-16, while the host flips the
+active copy at the timing generator's frame start. Sampling at the unit's own frame start therefore makes
+a commit take effect exactly at the next frame on the line. Only the J0 byte of the frame is kept, not
+the whole trace. The receiver status on ``line_sts_i`` is used as it arrives.
+
 .. list-table::
    :header-rows: 1
 
@@ -137,7 +144,10 @@ Verification
 ``dv/unit/test_tx_soh.py`` compares every output byte of both ports with an independent frame model
 written from G.707 (SOH content, B1, B2, scrambler, K1 and all of K2, MS-RDI, M1, MS-AIS and DCC), with
 every K2 override set and released on each port, configuration changes, receiver defects, report pulses
-and a reset in mid-traffic. It also checks every timing field
+and a reset in mid-traffic. The test ``settings_on_own_frame`` delays the beats behind the timing generator
+(by the lag of each build, and in the small build also by a frame less three cycles) and changes forced MS-AIS, forced MS-RDI
+and the other settings in the cycle in which the host would flip them. Every byte is compared with the
+model, which applies the settings of timing frame k to frame k of the delayed stream. It also checks every timing field
 cycle by cycle over the first frames, around the 16-frame wrap of ``ttb`` and around three one-second
 marks with ``SECOND_FRAMES`` reduced. The test ``first_frames_after_reset`` lets the testbench payload
 source keep its random initial value through reset and checks B1 and B2 of the first three frames on both

@@ -2,7 +2,8 @@ module cpd_tx_soh_tb
   import cpd_pkg::*;
 #(
     parameter int unsigned SECOND_FRAMES = FRAMES_PER_SECOND,
-    parameter bit          PAYLOAD_RESET = 1'b1
+    parameter bit          PAYLOAD_RESET = 1'b1,
+    parameter int unsigned BEAT_LAG      = 0
 ) (
     input  logic               clk,
     input  logic               rst_in_n,
@@ -37,6 +38,9 @@ module cpd_tx_soh_tb
     output logic [  TTB_W-1:0] ttb,
     output logic               ttb_tick,
     output logic [   E1_W-1:0] trib_slot,
+    output logic               beat_fs,
+    output logic [  ROW_W-1:0] beat_row,
+    output logic [  COL_W-1:0] beat_col,
     output logic [        7:0] beat_data,
     output logic [        7:0] tx_w_data,
     output logic [        7:0] tx_e_data
@@ -52,6 +56,7 @@ module cpd_tx_soh_tb
 
   cpd_tx_time_t           tm;
   cpd_tx_beat_t           beat;
+  cpd_tx_beat_t           beat_early;
   cpd_cfg_txport_t [ 1:0] cfg;
   cpd_line_sts_t          line_sts   [2];
   logic                   rpt_valid_u[2];
@@ -88,11 +93,22 @@ module cpd_tx_soh_tb
   end
 
   always_comb begin
-    beat = '0;
-    beat.pos = tm.pos;
-    beat.data = payload[7:0];
-    beat.pl = (tm.pos.col >= COL_W'(SOH_COLS));
+    beat_early = '0;
+    beat_early.pos = tm.pos;
+    beat_early.data = payload[7:0];
+    beat_early.pl = (tm.pos.col >= COL_W'(SOH_COLS));
   end
+
+  // stands for the cross-connect and pointer pipeline between the timing generator and the unit
+  cpd_pipe #(
+      .T    (cpd_tx_beat_t),
+      .DEPTH(BEAT_LAG)
+  ) u_lag (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (beat_early),
+      .q_o  (beat)
+  );
 
   always_comb begin
     cfg = '0;
@@ -163,6 +179,9 @@ module cpd_tx_soh_tb
   assign ttb = tm.ttb;
   assign ttb_tick = tm.ttb_tick;
   assign trib_slot = tm.trib_slot;
+  assign beat_fs = beat.pos.fs;
+  assign beat_row = beat.pos.row;
+  assign beat_col = beat.pos.col;
   assign beat_data = beat.data;
 
 endmodule

@@ -1,5 +1,6 @@
 """Transmit timing generator and transmit SOH against an independent frame model."""
 
+import copy
 import os
 import random
 import sys
@@ -78,6 +79,12 @@ class PortConfig:
         other = PortConfig()
         other.__dict__.update({k: (list(v) if isinstance(v, list) else v)
                                for k, v in self.__dict__.items()})
+        return other
+
+    def in_frame(self, live):
+        """The settings taken at the frame start, with the receiver status of the moment."""
+        other = self.copy()
+        other.los, other.lof, other.ms_ais = live.los, live.lof, live.ms_ais
         return other
 
 
@@ -347,6 +354,7 @@ async def section_overhead(dut):
     compared = 0
     mismatches = []
     frame = -1
+    frame_cfg = None
     reset_done = False
     reset_cycles = 0
     idle_bytes = 0
@@ -357,7 +365,8 @@ async def section_overhead(dut):
             row, col, data = int(dut.row.value), int(dut.col.value), int(dut.beat_data.value)
             if row == 0 and col == 0:
                 frame += 1
-            history.append((row, col, data, [c.copy() for c in bench.cfg]))
+                frame_cfg = [c.copy() for c in bench.cfg]
+            history.append((row, col, data, [f.in_frame(c) for f, c in zip(frame_cfg, bench.cfg)]))
             if len(history) > LATENCY:
                 h_row, h_col, h_data, h_cfg = history[-1 - LATENCY]
                 outs = (int(dut.tx_w_data.value), int(dut.tx_e_data.value))
@@ -460,6 +469,101 @@ async def first_frames_after_reset(dut):
     dut._log.info(f"B1 and B2 of frames 0 to 2 on both ports as the model gives, first payload byte 0x{first_payload:02x}")
 
 
+@cocotb.test()
+async def settings_on_own_frame(dut):
+    """Settings changed at the timing generator's frame start take effect at the frame start of the lagging beats."""
+    lag = int(os.environ["TX_BEAT_LAG"])
+    rng = random.Random(17)
+    bench = Bench(dut)
+    for port in bench.cfg:
+        port.k1 = rng.randrange(256)
+        port.k2 = rng.randrange(256) & 0xF8
+        port.s1 = rng.randrange(16)
+        port.e1 = rng.randrange(256)
+        port.e2 = rng.randrange(256)
+        port.f1 = rng.randrange(256)
+        port.j0 = [rng.randrange(256) for _ in range(16)]
+    await start(dut, bench)
+
+    def scenario(frame):
+        """Changes made in the cycle in which the host flips the active copy, at the start of timing frame `frame`."""
+        c0, c1 = bench.cfg
+        if frame == 2:
+            c1.force_ms_ais = 1
+            c0.force_ms_rdi = 1
+            c0.k1 ^= 0x5A
+            c0.s1 ^= 0x9
+            c0.e2 ^= 0xC3
+        elif frame == 3:
+            c0.force_ms_ais = 1
+            c0.b1_inv = 1
+            c1.b2_inv = 1
+            c1.e1 ^= 0x3C
+            c1.f1 ^= 0x81
+            c1.j0 = [b ^ 0xFF for b in c1.j0]
+        elif frame == 4:
+            c1.force_ms_ais = 0
+            c0.force_ms_rdi = 0
+            c1.k2 ^= 0x70
+        elif frame == 5:
+            c0.force_ms_ais = 0
+            c0.b1_inv = 0
+            c1.b2_inv = 0
+
+    last_frame = 6 if N == 1 else 5
+    timing_cfg = {}
+    timing_frame = -1
+    beat_frame = -1
+    history = []
+    compared = 0
+    mismatches = []
+    exposed = {"ais": 0, "soh": 0}
+    ais_ends = []
+
+    while beat_frame <= last_frame:
+        await ReadOnly()
+        if int(dut.fs.value):
+            timing_frame += 1
+            timing_cfg[timing_frame] = [c.copy() for c in bench.cfg]
+        frame_end = (int(dut.row.value), int(dut.col.value)) == (ROWS - 1, COLS - 1)
+        # a design reading cfg_i live would apply, one stage on, the settings of this cycle
+        if history:
+            history[-1][-1] = timing_cfg[timing_frame]
+        if int(dut.beat_fs.value):
+            beat_frame += 1
+        if beat_frame >= 0:
+            row, col, data = int(dut.beat_row.value), int(dut.beat_col.value), int(dut.beat_data.value)
+            history.append([beat_frame, row, col, data, timing_cfg[beat_frame], None])
+        if len(history) > LATENCY:
+            h_frame, h_row, h_col, h_data, h_own, h_live = history[-1 - LATENCY]
+            outs = (int(dut.tx_w_data.value), int(dut.tx_e_data.value))
+            for q in range(2):
+                port = bench.ports[q]
+                other = copy.deepcopy(port) if h_live[q].__dict__ != h_own[q].__dict__ else None
+                exp = port.byte(h_row, h_col, h_data, h_own[q])
+                if other is not None and other.byte(h_row, h_col, h_data, h_live[q]) != exp:
+                    exposed["soh" if h_col < SOH else "ais"] += 1
+                port.observe(h_row, h_col, outs[q])
+                compared += 1
+                if outs[q] != exp and len(mismatches) < 10:
+                    mismatches.append((q, h_frame, h_row, h_col, hex(outs[q]), hex(exp)))
+                if (h_row, h_col) == (ROWS - 1, COLS - 1):
+                    ais_ends.append((q, h_frame, h_own[q].force_ms_ais))
+        await RisingEdge(dut.clk)
+        if frame_end:
+            scenario(timing_frame + 1)
+            bench.drive_cfg()
+
+    assert not mismatches, f"port, frame, row, col, seen, expected: {mismatches}"
+    dut._log.info(f"beats {lag} cycles behind the timing: {compared} bytes compared, bytes that a live reading of "
+                  f"the settings would change {exposed}")
+    assert compared >= 2 * (last_frame - 1) * FRAME
+    assert exposed["ais"] > 0, "no byte of the run tells frame settings from live ones"
+    if lag > FRAME - SOH:
+        assert exposed["soh"] > 0, "no overhead byte of the run tells frame settings from live ones"
+    assert (1, 1, 0) in ais_ends and (1, 2, 1) in ais_ends and (1, 3, 1) in ais_ends and (1, 4, 0) in ais_ends
+
+
 def run(test, n, seed=1, extra=(), env=None):
     import cpd_sim
     sources = cpd_sim.rtl_files("txsoh", "host/cpd_host_dcc_fifo.sv")
@@ -491,3 +595,22 @@ def test_first_frames_small():
 
 def test_first_frames_large():
     run("first_frames_after_reset", 16, seed=13, extra=["-GPAYLOAD_RESET=0"])
+
+
+# the beats reach the unit behind the cross-connect, XC_IN_LAT + XC_LAT cycles after the timing generator
+LINE_LAG = {1: 20 + 1 + 2, 16: 20 + 16 + 2}
+
+
+def test_own_frame_small():
+    run("settings_on_own_frame", 1, seed=17, extra=[f"-GBEAT_LAG={LINE_LAG[1]}"],
+        env={"TX_BEAT_LAG": str(LINE_LAG[1])})
+
+
+def test_own_frame_small_long_lag():
+    lag = 9 * 270 - 3
+    run("settings_on_own_frame", 1, seed=19, extra=[f"-GBEAT_LAG={lag}"], env={"TX_BEAT_LAG": str(lag)})
+
+
+def test_own_frame_large():
+    run("settings_on_own_frame", 16, seed=23, extra=[f"-GBEAT_LAG={LINE_LAG[16]}"],
+        env={"TX_BEAT_LAG": str(LINE_LAG[16])})

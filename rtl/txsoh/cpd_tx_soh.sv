@@ -69,6 +69,22 @@ module cpd_tx_soh
     logic [B2_IDX_W-1:0] b2_idx;
   } scr_stage_t;
 
+  // settings of one port for the frame on the stream
+  typedef struct packed {
+    logic       force_ms_ais;
+    logic       force_ms_rdi;
+    logic       auto_ms_rdi;
+    logic       b1_inv;
+    logic       b2_inv;
+    logic [7:0] k1;
+    logic [7:0] k2;
+    logic [3:0] s1;
+    logic [7:0] e1;
+    logic [7:0] f1;
+    logic [7:0] e2;
+    byte_t      j0;
+  } frame_cfg_t;
+
   function automatic logic [14:0] scramble_step(logic [6:0] state);
     logic [6:0] s;
     logic [7:0] ks;
@@ -94,7 +110,7 @@ module cpd_tx_soh
   byte_t                     b2_prev       [PORTS] [B2_BYTES];
   logic       [    M1_W-1:0] m1_pend       [PORTS];
   logic       [         3:0] j0_idx;
-  logic       [         3:0] j0_sel;
+  frame_cfg_t [   PORTS-1:0] frame_cfg;
   logic       [   PORTS-1:0] rdi;
   logic       [         1:0] parity_frames;
   logic                      parity_valid;
@@ -164,19 +180,40 @@ module cpd_tx_soh
     end
   end
 
-  // per-port state
+  // Take the settings at the frame start on beat_i, not straight from cfg_i. The beats lag the timing
+  // generator, whose frame end flips the active copy, so cfg_i changes while the old frame is still arriving.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       j0_idx <= '0;
-      j0_sel <= '0;
-      rdi    <= '0;
-    end else begin
-      if (st1.pos.fs) begin
-        j0_sel <= j0_idx;
-        j0_idx <= j0_idx + 1'b1;
-      end
+      for (int p = 0; p < int'(PORTS); p++) frame_cfg[p] <= '0;
+    end else if (beat_i.pos.fs) begin
+      j0_idx <= j0_idx + 1'b1;
       for (int p = 0; p < int'(PORTS); p++) begin
-        rdi[p] <= cfg_i[p].force_ms_rdi || (cfg_i[p].auto_ms_rdi &&
+        frame_cfg[p] <= '{
+            force_ms_ais: cfg_i[p].force_ms_ais,
+            force_ms_rdi: cfg_i[p].force_ms_rdi,
+            auto_ms_rdi: cfg_i[p].auto_ms_rdi,
+            b1_inv: cfg_i[p].b1_inv,
+            b2_inv: cfg_i[p].b2_inv,
+            k1: cfg_i[p].k1,
+            k2: cfg_i[p].k2,
+            s1: cfg_i[p].s1,
+            e1: cfg_i[p].e1,
+            f1: cfg_i[p].f1,
+            e2: cfg_i[p].e2,
+            j0: cfg_i[p].j0[j0_idx]
+        };
+      end
+    end
+  end
+
+  // ms-rdi
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rdi <= '0;
+    end else begin
+      for (int p = 0; p < int'(PORTS); p++) begin
+        rdi[p] <= frame_cfg[p].force_ms_rdi || (frame_cfg[p].auto_ms_rdi &&
                   (line_sts_i[p].los || line_sts_i[p].lof || line_sts_i[p].ms_ais));
       end
     end
@@ -212,15 +249,15 @@ module cpd_tx_soh
         SOH_ZERO: raw[p] = 8'h00;
         SOH_A1:   raw[p] = A1_BYTE;
         SOH_A2:   raw[p] = A2_BYTE;
-        SOH_J0:   raw[p] = cfg_i[p].j0[j0_sel];
+        SOH_J0:   raw[p] = frame_cfg[p].j0;
         SOH_Z0:   raw[p] = Z0_BYTE;
-        SOH_B1:   raw[p] = b1_prev[p] ^ {8{cfg_i[p].b1_inv}};
-        SOH_E1:   raw[p] = cfg_i[p].e1;
-        SOH_F1:   raw[p] = cfg_i[p].f1;
-        SOH_B2:   raw[p] = b2_prev[p][st1.b2_idx] ^ {8{cfg_i[p].b2_inv}};
-        SOH_K1:   raw[p] = cfg_i[p].k1;
-        SOH_K2:   raw[p] = {cfg_i[p].k2[7:3], rdi[p] ? K2_MS_RDI : cfg_i[p].k2[2:0]};
-        SOH_S1:   raw[p] = {4'h0, cfg_i[p].s1};
+        SOH_B1:   raw[p] = b1_prev[p] ^ {8{frame_cfg[p].b1_inv}};
+        SOH_E1:   raw[p] = frame_cfg[p].e1;
+        SOH_F1:   raw[p] = frame_cfg[p].f1;
+        SOH_B2:   raw[p] = b2_prev[p][st1.b2_idx] ^ {8{frame_cfg[p].b2_inv}};
+        SOH_K1:   raw[p] = frame_cfg[p].k1;
+        SOH_K2:   raw[p] = {frame_cfg[p].k2[7:3], rdi[p] ? K2_MS_RDI : frame_cfg[p].k2[2:0]};
+        SOH_S1:   raw[p] = {4'h0, frame_cfg[p].s1};
         SOH_M1:   raw[p] = m1_pend[p];
         SOH_DCCR: begin
           dcc_pop_o[p][DCCR] = dcc_avail_i[p][DCCR];
@@ -233,9 +270,9 @@ module cpd_tx_soh
         default:  raw[p] = st1.data;
       endcase
       if (st1.e2) begin
-        raw[p] = cfg_i[p].e2;
+        raw[p] = frame_cfg[p].e2;
       end
-      if (cfg_i[p].force_ms_ais && !st1.rsoh) begin
+      if (frame_cfg[p].force_ms_ais && !st1.rsoh) begin
         raw[p] = 8'hFF;
       end
     end
@@ -333,6 +370,12 @@ module cpd_tx_soh
   assert property (
     @(posedge clk) disable iff (!rst_n) int'(st1.b2_idx) == int'(st1.pos.col) % int'(B2_BYTES)
   );
+  a_settings_per_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      frame_cfg
+  ) |-> $past(
+      beat_i.pos.fs
+  ));
   a_pop_only_when_avail :
   assert property (
     @(posedge clk) disable iff (!rst_n)

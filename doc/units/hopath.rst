@@ -50,7 +50,7 @@ side-band fields.
    * - monitor
      - ``cfg_i``
      - in
-     - Path settings
+     - Path settings, sampled at each frame start on ``beat_i``
    * - monitor
      - ``sts_o``, ``cnt_valid_o``, ``cnt_o``
      - out
@@ -132,6 +132,11 @@ and the pointer row by ``hptr``. Every other byte, and every label, passes throu
    * - Y bytes, 1* bytes, H3
      - 0x9B, 0xFF and 0x00
 
+The generator reads ``cfg_i`` and ``cfg_xc_a_i`` as they arrive, without a copy of its own. Its beats are
+16 cycles behind the timing generator, and every byte that depends on a setting lies in rows 0 to 3 of a
+POH column (9N to 10N - 1) at the fixed pointer, while the trace position moves at the frame start itself.
+Each of them therefore sees the active copy that the host flipped at the start of its own frame.
+
 G1 of add VC-4 k reports the VC-4 that the cross-connect drops into copy A slot k. The source is read as
 the G1 byte is written. It is the line and slot named by ``cfg.xc_a[k]``, where ``XC_MSP`` stands for the
 line that ``msp_east_i`` selects. A source of ``XC_ADD``, ``XC_UNEQ`` or a slot number of N or above has no
@@ -206,6 +211,11 @@ Squelch and status
 ``side.squelch`` is raised on every ``pl`` and ``hptr`` byte of a slot while any of the following holds:
 TIM with ``cfg.ho.ais_on_tim`` (and ``tim_en``), UNEQ with ``cfg.ho.ais_on_uneq``, PLM, or LOM. An input
 squelch is passed on. The low-order lanes then treat every TU-12 of the VC-4 as TU-AIS.
+
+The monitor samples ``c2_exp``, ``tim_en``, ``ais_on_tim``, ``ais_on_uneq`` and ``j1_len64`` in the cycle in
+which ``beat_i.pos.fs`` is set and uses them for the whole of that frame, in the squelch, in ``sts_o`` and
+in the J1 trace. Its beats lag the timing generator, at whose frame start the host flips the active copy,
+so a commit takes effect at the next frame start of the monitored stream.
 
 .. list-table:: ``sts_o`` per slot
    :header-rows: 1

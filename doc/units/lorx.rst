@@ -31,7 +31,8 @@ Ports
    * - ``cfg_i``
      - in
      - ``cpd_cfg_lo_t``
-     - Active low-order settings, changed only at a transmit frame start
+     - Active low-order settings, changed only at a transmit frame start. The VC-12 monitor samples them
+       when the frame start of ``beat_i`` reaches its input and uses them for that frame.
    * - ``beat_i``
      - in
      - ``cpd_tx_beat_t``

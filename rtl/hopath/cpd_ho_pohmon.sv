@@ -36,6 +36,16 @@ module cpd_ho_pohmon
     cpd_ho_cnt_t [N-1:0] cnt;
   } cnt_beat_t;
 
+  typedef struct packed {
+    logic [7:0] c2_exp;
+    logic       tim_en;
+    logic       ais_on_tim;
+    logic       ais_on_uneq;
+    logic       j1_len64;
+  } frame_cfg_t;
+
+  frame_cfg_t                 frame_cfg;
+
   // per-slot state
   logic                       au_ais        [N];
   logic                       h1_ci         [N];
@@ -147,14 +157,31 @@ module cpd_ho_pohmon
     return v[4] ? 4'hF : v[3:0];
   endfunction
 
+  // Take the settings at the frame start on beat_i, not straight from cfg_i, because the beats lag the timing
+  // generator whose frame end flips the active copy. The frame start beat itself is an A1 byte, so stage 0
+  // logic that sees the new copy one beat late is never affected.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_cfg <= '0;
+    end else if (beat_i.pos.fs) begin
+      frame_cfg <= '{
+          c2_exp: cfg_i.c2_exp,
+          tim_en: cfg_i.tim_en,
+          ais_on_tim: cfg_i.ais_on_tim,
+          ais_on_uneq: cfg_i.ais_on_uneq,
+          j1_len64: cfg_i.j1_len64
+      };
+    end
+  end
+
   // J1 trace position, worked out before the expected byte is read
   assign in_slot = beat_i.pos.slot;
-  assign in_mask = cfg_i.j1_len64 ? 6'd63 : 6'd15;
+  assign in_mask = frame_cfg.j1_len64 ? 6'd63 : 6'd15;
   assign in_j1   = beat_i.pl && beat_i.j1 && !concat[in_slot] && !beat_i.side.au_ais;
 
   always_comb begin
     in_pos = (j1_pos[in_slot] + 1'b1) & in_mask;
-    if (cfg_i.j1_len64) begin
+    if (frame_cfg.j1_len64) begin
       if (j1_cr[in_slot] && beat_i.data == TRACE_LF) in_pos = 6'd63;
     end else if (beat_i.data[7]) begin
       in_pos = 6'd0;
@@ -417,10 +444,10 @@ module cpd_ho_pohmon
         end
         grp_bip[s] <= parity;
         head[s] <= h;
-        squelch[s] <= (tim[h] && cfg_i.tim_en && cfg_i.ais_on_tim) ||
-            (c2_valid[h] && c2_acc[h] == C2_UNEQ && cfg_i.ais_on_uneq) ||
+        squelch[s] <= (tim[h] && frame_cfg.tim_en && frame_cfg.ais_on_tim) ||
+            (c2_valid[h] && c2_acc[h] == C2_UNEQ && frame_cfg.ais_on_uneq) ||
             (c2_valid[h] && c2_acc[h] != C2_UNEQ && c2_acc[h] != C2_EQUIPPED &&
-             cfg_i.c2_exp != C2_EQUIPPED && c2_acc[h] != cfg_i.c2_exp) || lom[h];
+             frame_cfg.c2_exp != C2_EQUIPPED && c2_acc[h] != frame_cfg.c2_exp) || lom[h];
       end
     end
   end
@@ -443,7 +470,7 @@ module cpd_ho_pohmon
       sts_next[s] = '{
           ais: au_ais[s],
           lop: 1'b0,
-          tim: up && h_tim && cfg_i.tim_en,
+          tim: up && h_tim && frame_cfg.tim_en,
           uneq: up && h_valid && (h_c2 == C2_UNEQ),
           plm:
           up
@@ -454,9 +481,9 @@ module cpd_ho_pohmon
           ) && (
           h_c2 != C2_EQUIPPED
           ) && (
-          cfg_i.c2_exp != C2_EQUIPPED
+          frame_cfg.c2_exp != C2_EQUIPPED
           ) && (
-          h_c2 != cfg_i.c2_exp
+          h_c2 != frame_cfg.c2_exp
           ),
           rdi: up && h_rdi,
           lom: up && h_lom,
@@ -545,7 +572,7 @@ module cpd_ho_pohmon
           pos: s1_pos,
           data: s1.data,
           last: j1_end,
-          len64: cfg_i.j1_len64
+          len64: frame_cfg.j1_len64
       };
     end
   end

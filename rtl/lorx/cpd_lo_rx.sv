@@ -240,6 +240,7 @@ module cpd_lo_rx
   logic         [1:0] tu_sync;
   logic               tu_fs;
   logic               proc_fs;
+  logic               ptr_fs;
   tpos_t              tu_src_pos;
   cpd_xc_from_t       tu_from;
   logic               proc_line;
@@ -257,6 +258,7 @@ module cpd_lo_rx
       tu_sync  <= '0;
       tu_fs    <= 1'b0;
       proc_fs  <= 1'b0;
+      ptr_fs   <= 1'b0;
       tu_src_pos <= '0;
       tu_from  <= '0;
       proc_line <= 1'b0;
@@ -272,6 +274,7 @@ module cpd_lo_rx
       tu_sync  <= slot_sync[beat_q.pos.slot];
       tu_fs    <= beat_q.pos.fs;
       proc_fs  <= tu_fs;
+      ptr_fs   <= proc_fs;
       tu_src_pos <= dec_src_pos;
       tu_from  <= from_q;
       proc_line <= tu_from.line;
@@ -414,6 +417,18 @@ module cpd_lo_rx
   assign reg_rsp_o = host_rsp | vc3_rsp;
 
 
+  // The monitor takes the settings when the frame start reaches its input, not straight from cfg_i, because
+  // the lane lags the timing generator whose frame end flips the active copy.
+  cpd_cfg_lo_t mon_cfg;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mon_cfg <= '0;
+    end else if (ptr_fs) begin
+      mon_cfg <= cfg_i;
+    end
+  end
+
   // VC-12 monitor and status RAMs
   cpd_lo_sts_t sts_raw;
   cpd_lo_pub_t pub_raw;
@@ -424,7 +439,7 @@ module cpd_lo_rx
   cpd_lo_mon u_mon (
       .clk          (clk),
       .rst_n        (rst_n),
-      .cfg_i        (cfg_i),
+      .cfg_i        (mon_cfg),
       .init_i       (init_state),
       .init_addr_i  (init_addr),
       .in_valid_i   (ptr_valid),

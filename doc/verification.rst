@@ -121,7 +121,7 @@ Each unit document lists the checks of its own tests in detail. Tests marked 1, 
      - 1, 16
      - Every timing field per cycle across the TTB wrap and the one-second mark, every SOH byte of both ports
        against the frame model, K1 and K2 from the host with the MS-RDI and MS-AIS overrides, a reset in
-       traffic
+       traffic, and settings changed at the host's flip instant with the beats lagging the timing generator
    * - ``test_host.py``
      - 1, 16
      - APB wait states and refusals, configuration reset values and masks, commit at frame start, table

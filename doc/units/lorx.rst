@@ -594,7 +594,8 @@ enables in ``ho_cfg_i``. The causes that concern a TU-3 are TIM with ``ais_on_ti
 ``ais_on_uneq`` and PLM (``tim`` of ``ho_sts_i`` already includes ``tim_en``). A squelch is excused as LOM
 while the source is a line whose status shows LOM and none of those causes. The status runs a few cycles
 ahead of the beats, so the excuse is kept for as long as the slot's beats still carry the squelch, and it
-ends at the first beat without it. A VC-4 in LOM whose squelch also has one of those causes therefore puts
+ends at the first beat without it. The two enables are sampled at the frame start of ``beat_i`` and used for
+that frame, as the HO monitor that set the squelch used them. A VC-4 in LOM whose squelch also has one of those causes therefore puts
 its TU-3s into AIS, and a TIM or UNEQ shown without its AIS enable leaves them alone. A squelch on a drop
 copy slot that is not sourced from a line is never excused.
 
@@ -818,11 +819,11 @@ TU-3 AIS and TU-3 LOP by its pointer words.
    * - ``cfg_i``
      - in
      - ``cpd_cfg_lo_t``
-     - ``tim_en``, ``ais_on_tim``, ``ais_on_uneq``, ``exc_thr`` and ``deg_thr`` apply
+     - ``tim_en``, ``ais_on_tim``, ``ais_on_uneq``, ``exc_thr`` and ``deg_thr`` apply, sampled at ``fs_i``
    * - ``j1_len64_i``
      - in
      - ``logic``
-     - ``vc3.j1_len64``, 64-byte traces
+     - ``vc3.j1_len64``, 64-byte traces, sampled at ``fs_i``
    * - ``vc3_i``, ``fs_i``, ``upd_*_i``
      - in
      - as ``cpd_lo_tu3``
@@ -1005,6 +1006,11 @@ Accepted values are kept through TU-3 AIS and LOP, and the publication hides TIM
 selector's view shows either. B3 excessive and degraded are not hidden. A VC-3 whose TIM (with
 ``cfg_i.tim_en`` and ``cfg_i.ais_on_tim``) or UNEQ (with ``cfg_i.ais_on_uneq``) holds after a byte has been
 checked issues no beat for that byte on ``vc3_o``.
+
+The monitor samples its settings and ``j1_len64_i`` when ``fs_i`` is set, and each stage switches to the new
+copy as that frame start passes it. A commit therefore takes effect at the first byte of the next frame of the
+lane's own stream, although the lane's bytes lag the transmit frame start at which the host flips the active
+copy. The ``tim_en`` that the publication applies to TIM is sampled at the same frame start.
 
 The accepted traces are kept by ``cpd_lo_vc3_j1`` in one ``cpd_ram_1r1w`` of 3 x ``N`` x 64 words of 24 bits.
 The word of a TUG-3 and byte position holds that byte in each of three banks, which take turns as the accepted

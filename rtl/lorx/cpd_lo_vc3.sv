@@ -98,6 +98,21 @@ module cpd_lo_vc3
 
   assign tu3_o = tu3_q;
 
+  // HO settings of the lane's frame, taken at its frame start because the lane lags the host's flip. The
+  // frame start beat is an A1 byte, so the one beat that still sees the old copy carries no TU-3 byte.
+  logic ho_ais_on_tim;
+  logic ho_ais_on_uneq;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ho_ais_on_tim  <= 1'b0;
+      ho_ais_on_uneq <= 1'b0;
+    end else if (beat_i.pos.fs) begin
+      ho_ais_on_tim  <= ho_ais_on_tim_i;
+      ho_ais_on_uneq <= ho_ais_on_uneq_i;
+    end
+  end
+
   // HO consequent actions by cause, LOM left to the TU-12s
   /* verilator lint_off UNUSEDSIGNAL */
   // AIS, LOP, RDI and the concatenation flag do not bear on the squelch
@@ -115,8 +130,8 @@ module cpd_lo_vc3
   always_comb begin
     src_sts = ho_sts_i[from_i.east][from_i.slot];
     src_lom = from_i.line && src_sts.lom;
-    src_other   = !from_i.line || (src_sts.tim && ho_ais_on_tim_i) ||
-        (src_sts.uneq && ho_ais_on_uneq_i) || src_sts.plm;
+    src_other   = !from_i.line || (src_sts.tim && ho_ais_on_tim) ||
+        (src_sts.uneq && ho_ais_on_uneq) || src_sts.plm;
     excuse_now = !src_other && (src_lom || (excuse_q[beat_i.pos.slot] && beat_i.side.squelch));
     squelch_now = beat_i.side.squelch && !excuse_now;
     ho_squelch = {N{squelch_now}};
@@ -176,12 +191,15 @@ module cpd_lo_vc3
 
   // frame count of the lane's stream, equal to the transmit frame count since both start with the reset
   logic [BLOCK_W-1:0] frame_q;
+  logic               pub_tim_en;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frame_q <= '0;
+      frame_q    <= '0;
+      pub_tim_en <= 1'b0;
     end else if (tu3_fs) begin
-      frame_q <= frame_q + 1'b1;
+      frame_q    <= frame_q + 1'b1;
+      pub_tim_en <= cfg_i.tim_en;
     end
   end
 
@@ -297,7 +315,7 @@ module cpd_lo_vc3
   cpd_lo_vc3_pub u_pub (
       .clk            (clk),
       .rst_n          (rst_n),
-      .tim_en_i       (cfg_i.tim_en),
+      .tim_en_i       (pub_tim_en),
       .next_valid_i   (pub_next_valid),
       .next_tug3_i    (pub_next_tug3),
       .we_i           (pub_we),

@@ -10,7 +10,7 @@ module cpd_lo_vc3_mon
     input logic clk,
     input logic rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    // the VC-12 label, J2 selection and TIM enable do not apply here
+    // the VC-12 label and the J2 selection do not apply here
     input cpd_cfg_lo_t cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic j1_len64_i,
@@ -154,6 +154,15 @@ module cpd_lo_vc3_mon
 
   localparam int unsigned J1_POS_W = $bits(j1_pos_t);
 
+  // settings used by the check stage
+  typedef struct packed {
+    logic       tim_en;
+    logic       ais_on_tim;
+    logic       ais_on_uneq;
+    logic [7:0] exc_thr;
+    logic [7:0] deg_thr;
+  } frame_cfg_t;
+
   function automatic logic [2:0] filter_count(logic same, logic [2:0] count);
     if (!same) return 3'd1;
     else if (count == FILTER) return count;
@@ -177,6 +186,36 @@ module cpd_lo_vc3_mon
     e.host.lop = 1'b1;
     return e;
   endfunction
+
+  // The settings are taken at the frame start on fs_i rather than read from cfg_i, because the lane lags the
+  // timing generator whose frame end flips the active copy. Each stage switches to the new copy as the frame
+  // start passes it, so the last bytes of the old frame keep the old settings.
+  logic       cfg_start;
+  logic       in_len64;
+  frame_cfg_t in_cfg;
+  frame_cfg_t mon_cfg;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_start <= 1'b0;
+      in_len64  <= 1'b0;
+      in_cfg    <= '0;
+      mon_cfg   <= '0;
+    end else begin
+      cfg_start <= fs_i;
+      if (fs_i) begin
+        in_len64 <= j1_len64_i;
+        in_cfg <= '{
+            tim_en: cfg_i.tim_en,
+            ais_on_tim: cfg_i.ais_on_tim,
+            ais_on_uneq: cfg_i.ais_on_uneq,
+            exc_thr: cfg_i.exc_thr,
+            deg_thr: cfg_i.deg_thr
+        };
+      end
+      if (cfg_start) mon_cfg <= in_cfg;
+    end
+  end
 
   // input update, the data of a TUG-3 that is TUG-2-structured is dropped
   update_t in_d;
@@ -252,9 +291,9 @@ module cpd_lo_vc3_mon
   always_comb begin
     pos_cur = pos_valid ? j1_pos_t'(pos_rdata) : '0;
     in_j1   = in_q.beat.valid && (in_q.beat.row == '0) && (in_q.beat.col == '0);
-    in_last = j1_len64_i ? LONG_LAST : SHORT_LAST;
-    if (!j1_len64_i && in_q.beat.data[7]) in_idx = '0;
-    else if (j1_len64_i && pos_cur.cr && (in_q.beat.data == LF)) in_idx = LONG_LAST;
+    in_last = in_len64 ? LONG_LAST : SHORT_LAST;
+    if (!in_len64 && in_q.beat.data[7]) in_idx = '0;
+    else if (in_len64 && pos_cur.cr && (in_q.beat.data == LF)) in_idx = LONG_LAST;
     else in_idx = (pos_cur.idx + 1'b1) & in_last;
     pos_nxt = '{idx: in_idx, cr: in_q.beat.data == CR};
   end
@@ -303,6 +342,7 @@ module cpd_lo_vc3_mon
   logic                  mon_j1;
   logic    [TRACE_W-1:0] mon_idx;
   logic    [TRACE_W-1:0] mon_last;
+  logic                  mon_len64;
 
   assign store_re    = in_q.valid || sweep_rd;
   assign store_raddr = sweep_rd ? sweep_tug3 : in_q.tug3;
@@ -316,6 +356,7 @@ module cpd_lo_vc3_mon
       mon_j1    <= 1'b0;
       mon_idx   <= '0;
       mon_last  <= '0;
+      mon_len64 <= 1'b0;
     end else begin
       mon_q     <= in_q;
       mon_sweep <= sweep_rd;
@@ -324,6 +365,7 @@ module cpd_lo_vc3_mon
       mon_j1    <= in_j1;
       mon_idx   <= in_idx;
       mon_last  <= in_last;
+      mon_len64 <= in_len64;
     end
   end
 
@@ -384,8 +426,8 @@ module cpd_lo_vc3_mon
       taken = cur.tu3 ? cur.frame : '0;
       nxt.frame = '0;
       if (mon_block) begin
-        nxt.exc = (cfg_i.exc_thr != '0) && (cur.block_sum >= cfg_i.exc_thr);
-        nxt.deg = (cfg_i.deg_thr != '0) && (cur.block_sum >= cfg_i.deg_thr);
+        nxt.exc = (mon_cfg.exc_thr != '0) && (cur.block_sum >= mon_cfg.exc_thr);
+        nxt.deg = (mon_cfg.deg_thr != '0) && (cur.block_sum >= mon_cfg.deg_thr);
         nxt.block_sum = '0;
       end
     end else begin
@@ -467,8 +509,8 @@ module cpd_lo_vc3_mon
       end
     end
 
-    squelch_now = (nxt.tim && cfg_i.tim_en && cfg_i.ais_on_tim) ||
-        (nxt.c2_valid && (nxt.c2 == C2_UNEQ) && cfg_i.ais_on_uneq);
+    squelch_now = (nxt.tim && mon_cfg.tim_en && mon_cfg.ais_on_tim) ||
+        (nxt.c2_valid && (nxt.c2 == C2_UNEQ) && mon_cfg.ais_on_uneq);
   end
 
   // output beat, count beat and frame counts
@@ -526,7 +568,7 @@ module cpd_lo_vc3_mon
   cpd_lo_vc3_j1 u_j1 (
       .clk         (clk),
       .rst_n       (rst_n),
-      .j1_len64_i  (j1_len64_i),
+      .j1_len64_i  (mon_len64),
       .next_valid_i(in_q.valid),
       .next_tug3_i (in_q.tug3),
       .upd_i       (mon_q.valid && !mon_sweep),

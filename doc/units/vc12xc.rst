@@ -375,6 +375,11 @@ frames counted like the hold-off (between ``wtr_frames`` - 1 and ``wtr_frames``)
 ``wtr_frames`` of 0 reverts at once. Writing the clear command (0) while wait-to-restore runs reverts at
 the next evaluation.
 
+An evaluation reads ``cfg_i`` once, in the cycle in which the lanes' status arrives, and carries
+``revertive``, ``wtr_frames`` and whether a hold-off is set to the decision a cycle later. An evaluation in
+flight when the host flips the active copy therefore uses the old or the new settings throughout, never a mix
+of both. The group selector of each TUG-3 follows the same rule.
+
 Timers
 ~~~~~~
 

@@ -356,6 +356,27 @@ module cpd_sncp_sel
     end
   end
 
+  // An evaluation reads the settings once, at s2, and carries the later ones with it, so that a flip of the
+  // active copy while it is in flight cannot mix old and new settings.
+  logic                  holdoff_set;
+  logic                  s3_revertive;
+  logic [SNCP_WTR_W-1:0] s3_wtr_frames;
+  logic                  s3_holdoff_set;
+
+  assign holdoff_set = cfg_i.holdoff_frames != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s3_revertive   <= 1'b0;
+      s3_wtr_frames  <= '0;
+      s3_holdoff_set <= 1'b0;
+    end else begin
+      s3_revertive   <= cfg_i.revertive;
+      s3_wtr_frames  <= cfg_i.wtr_frames;
+      s3_holdoff_set <= holdoff_set;
+    end
+  end
+
   // a command write must not meet a read of the same entry, nor an evaluation still in flight
   assign cmd_inflight_o = (eval_i && eval_e1_i == cmd_addr_i) || (s1_valid && s1_e1 == cmd_addr_i) ||
                           (s2_valid && s2_e1 == cmd_addr_i) || (s3_valid && s3_e1 == cmd_addr_i);
@@ -395,9 +416,9 @@ module cpd_sncp_sel
       want_b = 1'b1;
     end else if (s3_cmd.cmd == CMD_MANUAL_A) begin
       want_b = 1'b0;
-    end else if (s3_state.sel_b && !cfg_i.revertive) begin
+    end else if (s3_state.sel_b && !s3_revertive) begin
       want_b = 1'b1;
-    end else if (s3_state.sel_b && !fresh_clear && wtr_elapsed < WTR_COUNT_W'(cfg_i.wtr_frames)) begin
+    end else if (s3_state.sel_b && !fresh_clear && wtr_elapsed < WTR_COUNT_W'(s3_wtr_frames)) begin
       want_b    = 1'b1;
       nxt.wtr   = 1'b1;
       nxt.wtr_start = s3_state.wtr ? s3_state.wtr_start : s3_frame;
@@ -482,7 +503,7 @@ module cpd_sncp_sel
     s3_valid && !s3_init && s3_sf_b |-> !nxt.sel_b);
   a_non_revertive_stays :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
-    s3_valid && !s3_init && !s3_park && !cfg_i.revertive && s3_state.sel_b && !s3_sf_b && !s3_sd_b &&
+    s3_valid && !s3_init && !s3_park && !s3_revertive && s3_state.sel_b && !s3_sf_b && !s3_sd_b &&
     s3_cmd.cmd == CMD_CLEAR |-> nxt.sel_b);
 
   // a running hold-off reaching its setting, and a wait-to-restore running out into a revert
@@ -494,8 +515,8 @@ module cpd_sncp_sel
       ((s2_state.hold_a.raw && !s2_state.hold_a.expired && hold_a.expired) ||
        (s2_state.hold_b.raw && !s2_state.hold_b.expired && hold_b.expired));
   assign any_request = s3_sf_a || s3_sf_b || s3_sd_a || s3_sd_b || (s3_cmd.cmd != CMD_CLEAR);
-  assign wtr_expire = s3_valid && !s3_init && !s3_park && cfg_i.revertive && s3_state.sel_b &&
-      s3_state.wtr && !any_request && !fresh_clear && wtr_elapsed >= WTR_COUNT_W'(cfg_i.wtr_frames);
+  assign wtr_expire = s3_valid && !s3_init && !s3_park && s3_revertive && s3_state.sel_b &&
+      s3_state.wtr && !any_request && !fresh_clear && wtr_elapsed >= WTR_COUNT_W'(s3_wtr_frames);
 
   a_wtr_expire_reverts :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) wtr_expire |-> !nxt.sel_b);
@@ -506,7 +527,6 @@ module cpd_sncp_sel
   cover property (@(posedge clk) disable iff (!rst_n) wtr_expire);
 
   // timers under SD and under commands
-  logic holdoff_set;
   logic sd_hold_start;
   logic sd_hold_expire;
   logic holdoff_running;
@@ -514,14 +534,13 @@ module cpd_sncp_sel
   logic cmd_forced;
   logic cmd_manual;
 
-  assign holdoff_set = cfg_i.holdoff_frames != '0;
   assign sd_hold_start = s2_valid && !s2_init && holdoff_set &&
       ((raw_sd_a && !raw_sf_a && !s2_state.hold_a.raw) ||
        (raw_sd_b && !raw_sf_b && !s2_state.hold_b.raw));
   assign sd_hold_expire = s2_valid && !s2_init && holdoff_set &&
       ((raw_sd_a && !raw_sf_a && s2_state.hold_a.raw && !s2_state.hold_a.expired && hold_a.expired) ||
        (raw_sd_b && !raw_sf_b && s2_state.hold_b.raw && !s2_state.hold_b.expired && hold_b.expired));
-  assign holdoff_running = s3_valid && !s3_init && holdoff_set &&
+  assign holdoff_running = s3_valid && !s3_init && s3_holdoff_set &&
       ((s3_state.hold_a.raw && !s3_state.hold_a.expired) ||
        (s3_state.hold_b.raw && !s3_state.hold_b.expired));
   assign wtr_running = s3_valid && !s3_init && s3_state.wtr;

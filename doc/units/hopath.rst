@@ -403,7 +403,11 @@ The first two tests run in both builds with assertions on and start from random 
        and out of LOM with the H4 error count, PLM, UNEQ with RDI returned through G1, TIM with RDI,
        refused accesses, and a reset in mid-frame with a table write in the first cycle after it. The
        small build also sends and captures a 64-byte trace. The large build adds a concatenation
-       indication on west slot 1, so that B3 of slot 0 covers both slots and its errors reach G1.
+       indication on west slot 1, so that B3 of slot 0 covers both slots and its errors reach G1. A
+       separate run at N = 1 (``test_ho_poh_own_frame``) holds TIM on west slot 0 and changes
+       ``ais_on_tim`` and ``c2_exp`` 16 cycles ahead of the monitor's frame start, as the host's flip leads
+       the received line. The squelch of every payload byte of the west monitor must follow the settings
+       of the frame the byte belongs to.
    * - ``dv/unit/test_ho_poh_persist.py``
      - The same harness at N = 1, with copy A taken from the add stream so that G1 is sent clean, and bits
        of one west POH byte flipped in chosen frames. Each filter gets a new value for 4 frames and for

@@ -36,7 +36,11 @@ module cpd_ho_poh_tb
     output cpd_ho_sts_t [    N-1:0] sts1,
     output cpd_ho_cnt_t [    N-1:0] cnt0_snap,
     output cpd_ho_cnt_t [    N-1:0] cnt1_snap,
-    output logic        [     15:0] cnt0_frames
+    output logic        [     15:0] cnt0_frames,
+    output logic                    mon_fs,
+    output logic                    mon_pl,
+    output logic        [     15:0] mon_slot,
+    output logic                    mon_squelch
 );
 
   typedef struct packed {
@@ -188,6 +192,10 @@ module cpd_ho_poh_tb
   assign sts0 = sts[0];
   assign sts1 = sts[1];
   assign out_fs = gen_out.pos.fs;
+  assign mon_fs = mon_out[0].pos.fs;
+  assign mon_pl = mon_out[0].pl || mon_out[0].hptr;
+  assign mon_slot = 16'(mon_out[0].pos.slot);
+  assign mon_squelch = mon_out[0].side.squelch;
   assign cur_frame = frame;
 
   // per-frame snapshots for the testbench

@@ -23,6 +23,9 @@ XC_UNEQ, XC_WEST, XC_EAST, XC_ADD, XC_MSP = range(5)
 C2_TUG = 0x02
 H1_CONCAT = 0x93
 STS_BITS = ("ais", "lop", "tim", "uneq", "plm", "rdi", "lom", "concat")
+FRAME = 2430 * N
+# the received line reaches the HO monitors about this many cycles after the timing generator
+MON_LAG = 16
 
 
 def group_head(concat, s):
@@ -557,11 +560,84 @@ async def poh_main(dut):
     dut._log.info("%d frames checked", bench.checked)
 
 
-def run_poh(n, seed):
+@cocotb.test()
+async def settings_on_own_frame(dut):
+    """Settings flipped ahead of the monitor's frame start by the line lag change the squelch at that start."""
+    rng = random.Random(int(os.environ.get("POH_SEED", "3")))
+    bench = Bench(dut)
+    dut.rst_n.value = 0
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    for name in ("commit", "req_valid", "req_write", "req_tbl", "req_index", "req_wdata", "inj_we",
+                 "inj_idx", "inj_word", "ais_on_tim", "ais_on_uneq"):
+        getattr(dut, name).value = 0
+    dut.tim_en.value = 1
+    dut.c2_exp.value = C2_TUG
+    bench.drive_ctl()
+    await bench.reset()
+    await bench.access(TBL_J1_TX, 0)
+
+    # a foreign trace on west slot 0 only
+    traces = [trace_bytes(rng) for _ in range(N)]
+    bad = [list(t) for t in traces]
+    bad[0][5] ^= 0x01
+    await bench.write_trace(TBL_J1_TX, 0, traces)
+    await bench.write_trace(TBL_J1_EXP, 0, bad)
+    await bench.write_trace(TBL_J1_EXP, 1, traces)
+    await bench.commit()
+    for _ in range(16 * 5):
+        await RisingEdge(dut.out_fs)
+        if bench.sts(0)[0]["tim"]:
+            break
+    assert bench.sts(0)[0]["tim"] and not bench.sts(0)[0]["plm"], "no TIM on west slot 0 to squelch"
+
+    # settings of each monitor frame, flipped MON_LAG cycles ahead of its start
+    plan = {2: {"ais_on_tim": 1}, 4: {"ais_on_tim": 0}, 5: {"c2_exp": 0x13}, 7: {"c2_exp": C2_TUG}}
+    last = 8
+    settings = [{"ais_on_tim": 0, "c2_exp": C2_TUG}]
+    for f in range(1, last + 1):
+        settings.append({**settings[-1], **plan.get(f, {})})
+
+    def squelch(f, slot):
+        tim = slot == 0 and settings[f]["ais_on_tim"]
+        plm = settings[f]["c2_exp"] not in (C2_TUG, 0x01)
+        return int(tim or plm)
+
+    seen = []
+
+    async def watch():
+        frame, cycle = -1, 0
+        while frame <= last:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if dut.mon_fs.value == 1:
+                frame, cycle = frame + 1, 0
+            if frame >= 0 and dut.mon_pl.value == 1:
+                seen.append((frame, cycle, dut.mon_slot.value.to_unsigned(), int(dut.mon_squelch.value)))
+            cycle += 1
+
+    await RisingEdge(dut.out_fs)
+    watcher = cocotb.start_soon(watch())
+    for f in range(1, last + 1):
+        await ClockCycles(dut.clk, FRAME - MON_LAG)
+        for name, value in plan.get(f, {}).items():
+            getattr(dut, name).value = value
+        await RisingEdge(dut.out_fs)
+    await watcher
+
+    wrong = [(f, c, s, q) for f, c, s, q in seen if f >= 1 and q != squelch(f, s)]
+    assert not wrong, f"frame, cycle, slot, squelch seen: {wrong[:10]} of {len(wrong)}"
+    # beats that entered the monitor after a flip but belong to the frame before it
+    exposed = [(f, c, s) for f, c, s, _ in seen
+               if f + 1 in plan and c >= FRAME - MON_LAG and squelch(f, s) != squelch(f + 1, s)]
+    assert {f + 1 for f, _, _ in exposed} == set(plan), f"flips with no byte to tell them apart: {exposed}"
+    dut._log.info(f"{len(seen)} payload beats checked, {len(exposed)} of them behind a flip in the old frame")
+
+
+def run_poh(n, seed, testcase="poh_main", name=None):
     import cpd_sim
     sources = cpd_sim.rtl_files("hopath", "txsoh/cpd_tx_timing.sv") + [HERE / "cpd_ho_poh_tb.sv"]
-    cpd_sim.run("cpd_ho_poh_tb", sources, "test_ho_poh", f"ho_poh_n{n}", n=n, seed=seed, test_dir=HERE,
-                extra_env={"POH_SEED": str(seed)}, public=[])
+    cpd_sim.run("cpd_ho_poh_tb", sources, "test_ho_poh", name or f"ho_poh_n{n}", n=n, seed=seed, test_dir=HERE,
+                testcase=testcase, extra_env={"POH_SEED": str(seed)}, public=[])
 
 
 def test_ho_poh_n1():
@@ -570,3 +646,7 @@ def test_ho_poh_n1():
 
 def test_ho_poh_n16():
     run_poh(16, 7)
+
+
+def test_ho_poh_own_frame():
+    run_poh(1, 3, "settings_on_own_frame", "ho_poh_own_frame")

@@ -76,7 +76,8 @@ Each unit document lists the checks of its own tests in detail. Tests marked 1, 
    * - ``test_ho_poh.py``
      - 1, 16
      - Generated J1, B3, C2, G1 and H4 and both monitors (B3, TIM, PLM, UNEQ, REI, RDI, H4 sequence and LOM)
-       against an independent path model
+       against an independent path model, and the squelch of every payload byte with ``ais_on_tim`` and
+       ``c2_exp`` changed 16 cycles ahead of the monitor's frame start
    * - ``test_ho_poh_persist.py``
      - 1
      - The frame at which each filter of the VC-4 POH monitor accepts and clears (C2 with PLM and UNEQ, G1
@@ -98,7 +99,8 @@ Each unit document lists the checks of its own tests in detail. Tests marked 1, 
      - 1, 16
      - Every VC-12 beat against a reference receiver over a G.707 VC-4 builder, TU-12 pointer events, AIS and
        LOP, V5, J2 with CRC-7 and K4 status, the accepted J2, table reads, a relabelled source, a reset and a
-       quiet output while the RAMs clear, and the multiframe at which each V5 and K4 filter accepts
+       quiet output while the RAMs clear, the multiframe at which each V5 and K4 filter accepts, and every
+       VC-12 byte with the consequent TU-AIS enables changed 300 beats ahead of the lane's frame start
    * - ``test_vc12_xc.py``
      - 1, 16
      - Per-E1 tables and the add inverse table against a table model, duplicate refusal, lookups across a
@@ -138,7 +140,8 @@ Each unit document lists the checks of its own tests in detail. Tests marked 1, 
      - 1 (16 in the release cases)
      - TU-3 interpreters and the VC-3 monitor of one lane against a reference receiver: every VC-3 byte,
        increments, decrements, NDF, AIS and LOP, B3 and REI counts per frame, B3 blocks, C2, RDI and J1 in 16
-       and 64 bytes, fast acquisition, a reset in traffic
+       and 64 bytes, fast acquisition, a reset in traffic, and every VC-3 byte with the consequent TU-AIS
+       enables changed 24 beats ahead of the lane's frame start
    * - ``test_desync_c3.py``
      - 1
      - The C-3 destuffer, group egress engine and group loop against an independent C-3 mapper: every bit

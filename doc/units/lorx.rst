@@ -501,6 +501,15 @@ delivered exactly once and in order.
      - The run of ``test_lo_rx_vc3`` with ``cfg_i.tim_en`` cleared early in frames 8 and 40 and set again
        early in frames 9 and 41, while the TU-3 shows no TIM. The checks are those of ``test_lo_rx_vc3``, so
        ``vc3_change_o`` must stay quiet across the four changes.
+   * - ``test_lo_rx_own_frame``
+     - The stream of ``test_lo_rx_n1`` up to a few frames after UNEQ on position 17 and TIM on position 20
+       are declared. ``ais_on_uneq`` is set for three frames and ``ais_on_tim`` for three frames that overlap
+       it by one, each change made 300 beats ahead of the frame start at which it is meant to act. The
+       host's flip leads the lane by about 24 beats, and the longer lead gives every position bytes between
+       a flip and its frame start. Every VC-12 byte played up to two frames before the end must equal the
+       reference's, less the bytes of a position whose TIM or UNEQ holds with the enable of that byte's own
+       frame set, and some bytes between a flip and its frame start must be ones that the two readings of the
+       settings treat differently.
    * - ``test_lo_rx_traces``
      - 72 frames at ``N = 1`` of a VC-4 whose TUG-3s 0 and 2 carry TU-3s with different 16-byte traces and
        whose TUG-3 1 carries TU-12s, at a fixed AU-4 pointer and without defects. ``TBL_VC3_J1_RX`` is read in
@@ -1078,6 +1087,13 @@ the cycle the reset ends, must return zero with its valid flag clear.
      - 210 frames at ``N = 1`` in 64-byte mode. TUG-3 0 sends the expected trace and raises no TIM, TUG-3 1
        sends another one, raises TIM and has it accepted, and TUG-3 2 stays in LOP. In frame 200 the lane is
        reset for 4 cycles in mid-row, after which both TU-3s acquire again.
+   * - ``test_lo_tu3_own_frame``
+     - 74 frames at ``N = 1`` at fixed pointers. TUG-3 0 sends a foreign trace and has TIM from frame 63,
+       TUG-3 1 sends C2 00 and has UNEQ. The bench changes ``ais_on_tim`` and ``ais_on_uneq`` 24 beats ahead
+       of the frame starts of frames 68, 70 and 71, and the reference applies each change from that frame
+       start. TUG-3 0 must be dropped in frames 68 and 69 only and TUG-3 1 must pass in frames 68 to 70 only,
+       with every monitor beat equal to the reference's, and some bytes of the 24 beats before a flip must
+       be ones that a reading of the settings as the bench flips them would treat differently.
    * - ``test_lo_tu3_large``
      - 9 frames at ``N = 16`` with a different pointer on each of the 48 TUG-3s, increments, decrements and
        NDFs on some of them, AU-AIS on slot 3, squelch on slot 5 and LOM on slot 7. It is marked ``release``.

@@ -14,6 +14,7 @@ module cpd_lo_tu3_tb
   localparam int unsigned EXP_W = TUG3_W + TRACE_W;
   localparam int unsigned BLOCK_W = 7;
   localparam int unsigned TAIL = 80;
+  localparam int unsigned FLIPS = 8;
 
   // each stream word carries the beat and the lane's other inputs of that cycle
   typedef struct packed {
@@ -28,113 +29,117 @@ module cpd_lo_tu3_tb
 
   localparam int unsigned WORD_W = $bits(word_t);
 
-  logic            [ WORD_W-1:0] stream         [     DEPTH];
-  word_t                         word;
-  byte_t                         expected       [1 << EXP_W];
-  int unsigned                   length;
-  int                            capture;
-  cpd_cfg_lo_t                   cfg;
-  tug3_t                         trace_sel;
-  int unsigned                   trace_read;
-  int unsigned                   read_end;
+  logic            [ WORD_W-1:0]      stream         [     DEPTH];
+  word_t                              word;
+  byte_t                              expected       [1 << EXP_W];
+  int unsigned                        length;
+  int                                 capture;
+  cpd_cfg_lo_t                        cfg;
+  cpd_cfg_lo_t                        cfg_reset;
+  cpd_cfg_lo_t                        flip_cfg       [     FLIPS];
+  int unsigned                        flip_at        [     FLIPS];
+  int unsigned                        flips;
+  tug3_t                              trace_sel;
+  int unsigned                        trace_read;
+  int unsigned                        read_end;
 
-  cpd_tx_beat_t                  beat;
-  cpd_vc3_beat_t                 vc3;
-  logic                          vc3_fs;
-  cpd_vc3_beat_t                 vc3_out;
-  logic                          upd_valid;
-  tug3_t                         upd_tug3;
-  cpd_tu3_sts_t                  upd_sts;
-  cpd_tu3_sts_t                  upd_host;
-  logic                          upd_inc;
-  logic                          upd_dec;
-  logic                          upd_ndf;
-  logic                          upd_tu3;
-  logic                          upd_ais;
-  logic            [        1:0] upd_gen;
-  logic            [      N-1:0] slot_ais;
-  logic            [N-1:0][  1:0] slot_gen;
-  cpd_tu3_sts_t    [  TUG3S-1:0] sts;
-  cpd_tu3_sts_t    [  TUG3S-1:0] host_sts;
-  cpd_tu3_sts_t    [  TUG3S-1:0] sts_now;
-  cpd_tu3_sts_t    [  TUG3S-1:0] host_now;
-  cpd_tu3_sts_t    [  TUG3S-1:0] sts_last;
-  cpd_tu3_sts_t    [  TUG3S-1:0] host_sts_last;
-  cpd_tu3_sts_t    [  TUG3S-1:0] upd_last_sts;
-  cpd_tu3_sts_t    [  TUG3S-1:0] upd_last_host;
-  logic            [  TUG3S-1:0] upd_seen;
-  logic            [  TUG3S-1:0] pend;
-  logic                          exp_re;
-  logic            [  EXP_W-1:0] exp_addr;
-  byte_t                         exp_byte;
-  logic                          cnt_valid;
-  tug3_t                         cnt_tug3;
-  logic                          cnt_b3;
-  logic            [        3:0] cnt_b3_err;
-  logic                          cnt_rei;
-  logic            [        3:0] cnt_rei_val;
+  cpd_tx_beat_t                       beat;
+  cpd_vc3_beat_t                      vc3;
+  logic                               vc3_fs;
+  cpd_vc3_beat_t                      vc3_out;
+  logic                               upd_valid;
+  tug3_t                              upd_tug3;
+  cpd_tu3_sts_t                       upd_sts;
+  cpd_tu3_sts_t                       upd_host;
+  logic                               upd_inc;
+  logic                               upd_dec;
+  logic                               upd_ndf;
+  logic                               upd_tu3;
+  logic                               upd_ais;
+  logic            [        1:0]      upd_gen;
+  logic            [      N-1:0]      slot_ais;
+  logic            [      N-1:0][1:0] slot_gen;
+  cpd_tu3_sts_t    [  TUG3S-1:0]      sts;
+  cpd_tu3_sts_t    [  TUG3S-1:0]      host_sts;
+  cpd_tu3_sts_t    [  TUG3S-1:0]      sts_now;
+  cpd_tu3_sts_t    [  TUG3S-1:0]      host_now;
+  cpd_tu3_sts_t    [  TUG3S-1:0]      sts_last;
+  cpd_tu3_sts_t    [  TUG3S-1:0]      host_sts_last;
+  cpd_tu3_sts_t    [  TUG3S-1:0]      upd_last_sts;
+  cpd_tu3_sts_t    [  TUG3S-1:0]      upd_last_host;
+  logic            [  TUG3S-1:0]      upd_seen;
+  logic            [  TUG3S-1:0]      pend;
+  logic                               exp_re;
+  logic            [  EXP_W-1:0]      exp_addr;
+  byte_t                              exp_byte;
+  logic                               cnt_valid;
+  tug3_t                              cnt_tug3;
+  logic                               cnt_b3;
+  logic            [        3:0]      cnt_b3_err;
+  logic                               cnt_rei;
+  logic            [        3:0]      cnt_rei_val;
   /* verilator lint_off UNUSEDSIGNAL */
-  cpd_vc3_cnt_ev_t               frame_cnt;
-  logic                          pub_tu3;
-  logic            [       15:0] pub_b3_total;
-  logic            [       15:0] pub_rei_total;
-  logic            [       31:0] host_word0;
-  logic            [       31:0] host_word1;
-  cpd_vc3_def_t                  def_unused;
-  cpd_vc3_pub_t                  pub_unused;
-  logic                          change_unused;
+  cpd_vc3_cnt_ev_t                    frame_cnt;
+  logic                               pub_tu3;
+  logic            [       15:0]      pub_b3_total;
+  logic            [       15:0]      pub_rei_total;
+  logic            [       31:0]      host_word0;
+  logic            [       31:0]      host_word1;
+  cpd_vc3_def_t                       def_unused;
+  cpd_vc3_pub_t                       pub_unused;
+  logic                               change_unused;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                          pub_next_valid;
-  tug3_t                         pub_next_tug3;
-  logic                          pub_we;
-  tug3_t                         pub_tug3;
-  logic            [        1:0] pub_gen;
-  cpd_tu3_sts_t                  pub_sts;
-  cpd_tu3_sts_t                  pub_host;
-  logic                          pub_tim;
-  logic                          pub_uneq;
-  logic                          pub_plm;
-  logic                          pub_rdi;
-  logic                          pub_exc;
-  logic                          pub_deg;
-  byte_t                         pub_c2;
-  logic                          pub_c2_valid;
-  tu3_ptr_t                      pub_ptr;
-  logic            [  TUG3S-1:0] lvl_tim;
-  logic            [  TUG3S-1:0] lvl_uneq;
-  logic            [  TUG3S-1:0] lvl_plm;
-  logic            [  TUG3S-1:0] lvl_rdi;
-  logic            [  TUG3S-1:0] tim;
-  logic            [  TUG3S-1:0] uneq;
-  logic            [  TUG3S-1:0] plm;
-  logic            [  TUG3S-1:0] rdi;
-  logic            [  TUG3S-1:0] exc;
-  logic            [  TUG3S-1:0] deg;
-  logic            [  TUG3S-1:0] exc_last;
-  logic            [  TUG3S-1:0] deg_last;
-  logic            [  TUG3S-1:0] tim_last;
-  logic            [  TUG3S-1:0] uneq_last;
-  logic            [  TUG3S-1:0] plm_last;
-  logic            [  TUG3S-1:0] rdi_last;
-  tug3_t                         sts_addr;
-  tug3_t                         sts_addr_q;
-  byte_t                         c2;
-  logic                          c2_valid;
-  logic            [TRACE_W-1:0] trace_idx;
-  logic            [TRACE_W-1:0] trace_idx_q;
-  logic                          trace_ready;
-  logic                          trace_ready_q;
-  byte_t                         trace_byte;
-  logic                          trace_valid;
-  logic                          trace_long;
-  logic                          trace_change;
+  logic                               pub_next_valid;
+  tug3_t                              pub_next_tug3;
+  logic                               pub_we;
+  tug3_t                              pub_tug3;
+  logic            [        1:0]      pub_gen;
+  cpd_tu3_sts_t                       pub_sts;
+  cpd_tu3_sts_t                       pub_host;
+  logic                               pub_tim;
+  logic                               pub_uneq;
+  logic                               pub_plm;
+  logic                               pub_rdi;
+  logic                               pub_exc;
+  logic                               pub_deg;
+  byte_t                              pub_c2;
+  logic                               pub_c2_valid;
+  tu3_ptr_t                           pub_ptr;
+  logic            [  TUG3S-1:0]      lvl_tim;
+  logic            [  TUG3S-1:0]      lvl_uneq;
+  logic            [  TUG3S-1:0]      lvl_plm;
+  logic            [  TUG3S-1:0]      lvl_rdi;
+  logic            [  TUG3S-1:0]      tim;
+  logic            [  TUG3S-1:0]      uneq;
+  logic            [  TUG3S-1:0]      plm;
+  logic            [  TUG3S-1:0]      rdi;
+  logic            [  TUG3S-1:0]      exc;
+  logic            [  TUG3S-1:0]      deg;
+  logic            [  TUG3S-1:0]      exc_last;
+  logic            [  TUG3S-1:0]      deg_last;
+  logic            [  TUG3S-1:0]      tim_last;
+  logic            [  TUG3S-1:0]      uneq_last;
+  logic            [  TUG3S-1:0]      plm_last;
+  logic            [  TUG3S-1:0]      rdi_last;
+  tug3_t                              sts_addr;
+  tug3_t                              sts_addr_q;
+  byte_t                              c2;
+  logic                               c2_valid;
+  logic            [TRACE_W-1:0]      trace_idx;
+  logic            [TRACE_W-1:0]      trace_idx_q;
+  logic                               trace_ready;
+  logic                               trace_ready_q;
+  byte_t                              trace_byte;
+  logic                               trace_valid;
+  logic                               trace_long;
+  logic                               trace_change;
 
   // reset held from time zero, since input ports start with random values, and again where the stream
   // asks for it
-  logic                          rst_n;
-  logic                          rst_n_q;
-  logic                          rst_n_qq;
-  logic                          started = 1'b0;
+  logic                               rst_n;
+  logic                               rst_n_q;
+  logic                               rst_n_qq;
+  logic                               started = 1'b0;
 
   assign rst_n = rst_in_n && started && !(play && played < length && word.rst);
 
@@ -171,12 +176,38 @@ module cpd_lo_tu3_tb
       end
       $fclose(fd);
     end
-    cfg = '0;
-    if ($value$plusargs("tim_en=%d", value)) cfg.tim_en = value[0];
-    if ($value$plusargs("ais_on_tim=%d", value)) cfg.ais_on_tim = value[0];
-    if ($value$plusargs("ais_on_uneq=%d", value)) cfg.ais_on_uneq = value[0];
-    if ($value$plusargs("exc_thr=%d", value)) cfg.exc_thr = 8'(value);
-    if ($value$plusargs("deg_thr=%d", value)) cfg.deg_thr = 8'(value);
+    cfg_reset = '0;
+    if ($value$plusargs("tim_en=%d", value)) cfg_reset.tim_en = value[0];
+    if ($value$plusargs("ais_on_tim=%d", value)) cfg_reset.ais_on_tim = value[0];
+    if ($value$plusargs("ais_on_uneq=%d", value)) cfg_reset.ais_on_uneq = value[0];
+    if ($value$plusargs("exc_thr=%d", value)) cfg_reset.exc_thr = 8'(value);
+    if ($value$plusargs("deg_thr=%d", value)) cfg_reset.deg_thr = 8'(value);
+
+    // settings changed at a given beat, one line each: beat, tim_en, ais_on_tim, ais_on_uneq, exc_thr, deg_thr
+    flips = 0;
+    if ($value$plusargs("flips=%s", path)) begin
+      int fd;
+      int at;
+      int tim_en;
+      int ais_on_tim;
+      int ais_on_uneq;
+      int exc_thr;
+      int deg_thr;
+      fd = $fopen(path, "r");
+      while (flips < FLIPS && $fscanf(
+          fd, "%d %d %d %d %d %d\n", at, tim_en, ais_on_tim, ais_on_uneq, exc_thr, deg_thr
+      ) == 6) begin
+        flip_at[flips] = at;
+        flip_cfg[flips] = cfg_reset;
+        flip_cfg[flips].tim_en = tim_en[0];
+        flip_cfg[flips].ais_on_tim = ais_on_tim[0];
+        flip_cfg[flips].ais_on_uneq = ais_on_uneq[0];
+        flip_cfg[flips].exc_thr = 8'(exc_thr);
+        flip_cfg[flips].deg_thr = 8'(deg_thr);
+        flips++;
+      end
+      $fclose(fd);
+    end
     trace_sel = '0;
     if ($value$plusargs("trace_sel=%d", value)) trace_sel = tug3_t'(value);
     trace_read = 0;
@@ -194,6 +225,14 @@ module cpd_lo_tu3_tb
   assign read_end = (trace_read != 0) ? trace_read : length + TAIL;
   assign word = (play && played < length) ? word_t'(stream[played]) : '0;
   assign beat = word.beat;
+
+  // the flips are listed in beat order
+  always_comb begin
+    cfg = cfg_reset;
+    for (int k = 0; k < int'(FLIPS); k++) begin
+      if (k < int'(flips) && play && played >= flip_at[k]) cfg = flip_cfg[k];
+    end
+  end
 
   cpd_lo_tu3 u_tu3 (
       .clk          (clk),

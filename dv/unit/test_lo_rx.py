@@ -56,8 +56,8 @@ J2_SEL_W = 12
 J2_SEL = (1 << 5) | (7 << 2) | 3
 
 
-def pack_cfg(tim_en=1):
-    fields = (LABEL_EXP << 19) | (tim_en << 18) | (0 << 17) | (0 << 16) | (EXC_THR << 8) | DEG_THR
+def pack_cfg(tim_en=1, ais_on_tim=0, ais_on_uneq=0):
+    fields = (LABEL_EXP << 19) | (tim_en << 18) | (ais_on_tim << 17) | (ais_on_uneq << 16) | (EXC_THR << 8) | DEG_THR
     return (fields << J2_SEL_W) | J2_SEL
 
 
@@ -357,7 +357,9 @@ class LaneReference:
             if out is not None:
                 mfi, byte, inc, dec, ndf, j2_idx, early = out
                 mon.byte(mfi, byte, ndf, j2_idx, early, expected)
-                segments[-1].append(("out", index, (mfi, byte, int(inc), int(dec), int(ndf)), truth))
+                defects = defects_of(tu, mon)
+                segments[-1].append(("out", index, (mfi, byte, int(inc), int(dec), int(ndf)), truth,
+                                     ((defects >> 4) & 1, (defects >> 5) & 1)))
         for point in todo:
             snaps[point] = host_words(tu, mon)
         return segments, tu, mon, snaps
@@ -530,6 +532,121 @@ def run_lane(n, seed, name):
                 test_dir=HERE, extra_env={"LO_RX_LOG": str(log_path)}, public=["cpd_lo_rx.init"])
     log = check_lane(builder, notes, capture, log_path, n)
     return builder, notes, log, capture
+
+
+# The lane's beats trail the timing generator, whose frame end flips the settings, by about 24 cycles. The
+# flips lead the lane's frame starts by a row and more instead, so that every position has bytes after a flip
+# and before the frame start it is meant for.
+FLIP_LEAD = 300
+OWN_FRAME_SEED = 11
+
+
+@cocotb.test()
+async def lo_rx_own_frame_run(dut):
+    """Plays the N = 1 line with consequent TU-AIS enables flipped FLIP_LEAD beats ahead of frame starts."""
+    flips = json.loads(os.environ["LO_RX_FLIPS"])
+    end = int(os.environ["LO_RX_END"])
+    dut.play.value = 0
+    dut.sweep.value = 0
+    dut.cfg.value = pack_cfg()
+    dut.commit.value = 0
+    dut.reg_req.value = 0
+    dut.sts_addr.value = 0
+    dut.pub_addr.value = 0
+    dut.hold_off.value = 0
+    dut.rst_in_n.value = 0
+    await Timer(1, unit="ns")
+    dut.hold_off.value = 1
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    await ClockCycles(dut.clk, 5)
+    dut.rst_in_n.value = 1
+    for p in range(63 * N):
+        for i, byte in enumerate(TRACE):
+            await host_access(dut, TBL_J2_EXP, p * 16 + i, 1, byte)
+    dut.play.value = 1
+    await ClockCycles(dut.clk, 10)
+    dut.commit.value = 1
+    await RisingEdge(dut.clk)
+    dut.commit.value = 0
+
+    # each setting is in force from the cycle in which its beat is played
+    for index, word in flips:
+        await wait_played(dut, index - 200)
+        await ReadOnly()
+        while int(dut.played.value) != index - 1:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+        await RisingEdge(dut.clk)
+        dut.cfg.value = word
+    await wait_played(dut, end)
+
+
+def own_frame_plan(ref):
+    """Flips of ais_on_uneq and ais_on_tim at frames where UNEQ on 17 and TIM on 20 hold in the reference."""
+    settled = 0
+    for position, bit in ((17, 1), (20, 0)):
+        outs = [w for w in ref.run(position)[0][0] if w[0] == "out" and w[1] < 236 * FRAME]
+        settled = max(settled, max(w[1] for w in outs if not w[4][bit]) // FRAME + 2)
+    plan = {settled: {"ais_on_uneq": 1}, settled + 2: {"ais_on_tim": 1}, settled + 3: {"ais_on_uneq": 0},
+            settled + 5: {"ais_on_tim": 0}}
+    assert settled + 8 < 236, f"UNEQ and TIM settle only in frame {settled}"
+    return plan, settled + 7
+
+
+def test_lo_rx_own_frame():
+    import cpd_sim
+    builder, _ = build_stream(1, OWN_FRAME_SEED)
+    ref = LaneReference(builder, [], lambda position, epoch: TRACE)
+    plan, end_frame = own_frame_plan(ref)
+    settings = {"ais_on_tim": 0, "ais_on_uneq": 0}
+    flips, starts = [], []
+    for frame in sorted(plan):
+        settings = {**settings, **plan[frame]}
+        flips.append([frame * FRAME - FLIP_LEAD, pack_cfg(**settings)])
+        starts.append((frame * FRAME, dict(settings)))
+
+    name = "lo_rx_own_frame"
+    work = cpd_sim.BUILD / name
+    work.mkdir(parents=True, exist_ok=True)
+    beats = work / "beats.hex"
+    capture = work / "capture.txt"
+    builder.write(beats)
+    sources = cpd_sim.rtl_files("lorx") + [HERE / "cpd_lo_rx_tb.sv"]
+    cpd_sim.run("cpd_lo_rx_tb", sources, "test_lo_rx", name, n=1, seed=OWN_FRAME_SEED, testcase="lo_rx_own_frame_run",
+                plusargs=[f"+beats={beats}", f"+capture={capture}"], test_dir=HERE,
+                extra_env={"LO_RX_FLIPS": json.dumps(flips), "LO_RX_END": str(end_frame * FRAME)},
+                public=["cpd_lo_rx.init"])
+
+    def in_force(index, lead=0):
+        now = {"ais_on_tim": 0, "ais_on_uneq": 0}
+        for start, values in starts:
+            if index >= start - lead:
+                now = values
+        return now
+
+    def passes(w, lead=0):
+        tim, uneq = w[4]
+        now = in_force(w[1], lead)
+        return not (tim and now["ais_on_tim"]) and not (uneq and now["ais_on_uneq"])
+
+    # every VC-12 byte played two frames before the end, with the settings of its own frame
+    outputs, _ = parse_capture(capture)
+    cut = (end_frame - 2) * FRAME
+    exposed = 0
+    dropped = {17: set(), 20: set()}
+    for position in range(63):
+        outs = [w for w in ref.run(position)[0][0] if w[0] == "out" and w[1] < cut]
+        want = [w[2] for w in outs if passes(w)]
+        have = [o[:5] for o in outputs.get(position, [])][:len(want)]
+        first = next((i for i, (a, b) in enumerate(zip(have, want)) if a != b), None)
+        assert len(have) == len(want) and first is None, \
+            f"position {position}: byte {first} of {len(want)} is {have[first:first + 2]}, expected {want[first:first + 2]}"
+        exposed += sum(passes(w) != passes(w, FLIP_LEAD) for w in outs)
+        if position in dropped:
+            dropped[position] = {w[1] // FRAME for w in outs if not passes(w)}
+    settled = min(plan)
+    assert dropped == {17: {settled, settled + 1, settled + 2}, 20: {settled + 2, settled + 3, settled + 4}}, dropped
+    assert exposed > 0, "no byte behind a flip belongs to the frame before it"
 
 
 def test_lo_rx_n1():

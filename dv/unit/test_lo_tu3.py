@@ -31,6 +31,8 @@ C2_C3 = 0x04
 FILTER = 5
 CR, LF = 0x0D, 0x0A
 BLOCK = 128
+# beats reach the lane about this many cycles after the timing generator, whose frame end flips the settings
+LANE_LAG = 24
 
 NORM, AIS, LOP = "NORM", "AIS", "LOP"
 
@@ -666,12 +668,14 @@ def locate(vrow, vcol):
     return k, kind, offset, vrow * TUG3_COLS + j
 
 
-def reference(line, n, expected, cfg, trace_sel):
+def reference(line, n, expected, cfg, trace_sel, flips=()):
     """Runs the reference receiver over the line record.
 
     Outputs are split into segments at each reset of the lane. Within a segment, every list holds what the
-    receiver produces in order; the last outputs before a reset may be lost in the unit's pipeline.
+    receiver produces in order; the last outputs before a reset may be lost in the unit's pipeline. Each
+    flip (index, settings) applies the settings from that beat of the input stream on.
     """
+    changes = dict(flips)
     segments = []
     starts = dict(line.starts)
     arm_at = {}
@@ -719,6 +723,7 @@ def reference(line, n, expected, cfg, trace_sel):
             seg["sts"] = [(0, 0, 0, 0)] * (3 * n)
             for t in range(3 * n):
                 update(index, t)
+        cfg = changes.get(index, cfg)
         for t in arm_at.get(index, []):
             seg["armed"][t] = True
         if index in starts and starts[index] == 0:
@@ -919,6 +924,21 @@ def scenario_n16(rng, n):
             "trace_sel": 1, "expected": [TRACE] * (3 * n)}
 
 
+def scenario_own_frame(rng):
+    """TIM on TUG-3 0 and UNEQ on TUG-3 1 at fixed pointers, for settings changed while the lane lags."""
+    placers = [
+        Tu3Placer(Vc3Source(random.Random(rng.getrandbits(32)), lambda m: {"trace": TRACE_OTHER}), 0, {}),
+        Tu3Placer(Vc3Source(random.Random(rng.getrandbits(32)), lambda m: {"c2": 0x00}), 380, {}),
+        Tu3Placer(Vc3Source(random.Random(rng.getrandbits(32))), 764, {}),
+    ]
+    # TIM on TUG-3 0 is declared in frame 63
+    flips = {68: {"ais_on_tim": 1, "ais_on_uneq": 0}, 70: {"ais_on_tim": 0}, 71: {"ais_on_uneq": 1}}
+    return {"slots": [SlotSource(placers)], "plan": lambda f, slot: {}, "frames": 74, "exempt": {}, "events": {},
+            "frame0": 0, "len64": 0, "trace_sel": 1, "expected": [TRACE] * 3,
+            "cfg": {"tim_en": 1, "ais_on_tim": 0, "ais_on_uneq": 1, "exc_thr": 255, "deg_thr": 10},
+            "flips": flips}
+
+
 def build(scenario):
     line = Line(len(scenario["slots"]), scenario["slots"], scenario["frame0"], scenario["len64"])
     for f in range(scenario["frames"]):
@@ -1060,18 +1080,34 @@ def check_trace(cap, trace):
         assert all(long == int(trace.long) for _, _, long in got.values())
 
 
+def frame_flips(scenario, line, lag):
+    """The settings of each flip from the beat `lag` cycles ahead of the lane's frame start."""
+    cfg = dict(scenario.get("cfg", CFG))
+    flips = []
+    for frame, change in sorted(scenario.get("flips", {}).items()):
+        cfg = {**cfg, **change}
+        flips.append((line.starts[frame][0] - lag, dict(cfg)))
+    return flips
+
+
 def run(scenario_name, n, seed, name):
     import cpd_sim
     rng = random.Random(seed)
-    scenario = {"n1": scenario_n1, "long_trace": scenario_long_trace}[scenario_name](rng) if n == 1 else \
-        scenario_n16(rng, n)
+    scenario = {"n1": scenario_n1, "long_trace": scenario_long_trace,
+                "own_frame": scenario_own_frame}[scenario_name](rng) if n == 1 else scenario_n16(rng, n)
     line = build(scenario)
+    cfg = scenario.get("cfg", CFG)
     work = cpd_sim.BUILD / name
     work.mkdir(parents=True, exist_ok=True)
     beats = work / "beats.hex"
     exp_path = work / "expected.hex"
     capture = work / "capture.txt"
+    flips_path = work / "flips.txt"
     line.write(beats)
+    flips = frame_flips(scenario, line, LANE_LAG)
+    with open(flips_path, "w") as fh:
+        for index, values in flips:
+            fh.write(f"{index} " + " ".join(str(values[key]) for key in CFG) + "\n")
     expected = scenario["expected"]
     with open(exp_path, "w") as fh:
         for index in range(1 << ((3 * n - 1).bit_length() + 6)):
@@ -1083,10 +1119,11 @@ def run(scenario_name, n, seed, name):
         [HERE / "cpd_lo_tu3_tb.sv"]
     plusargs = [f"+beats={beats}", f"+expected={exp_path}", f"+capture={capture}",
                 f"+trace_sel={scenario['trace_sel']}", f"+trace_read={scenario.get('trace_read', 0)}"]
-    plusargs += [f"+{key}={value}" for key, value in CFG.items()]
+    plusargs += [f"+{key}={value}" for key, value in cfg.items()] + [f"+flips={flips_path}"]
     cpd_sim.run("cpd_lo_tu3_tb", sources, "test_lo_tu3", name, n=n, seed=seed, testcase="lo_tu3_run",
                 plusargs=plusargs, test_dir=HERE, public=[])
-    segments = reference(line, n, expected, CFG, scenario["trace_sel"])
+    # the settings change at the lane's own frame start, not at the beat where the bench flips them
+    segments = reference(line, n, expected, cfg, scenario["trace_sel"], frame_flips(scenario, line, 0))
     cap = parse(capture)
     check(scenario, cap, segments, n)
     return scenario, segments, cap
@@ -1162,6 +1199,28 @@ def test_lo_tu3_long_trace():
     assert after["first"] > scenario["events"]["reset"] * frame
     assert {v[1] for v in after["V"]} == {0, 1}
     assert len(after["V"]) > 2 * 765 * 6
+
+
+def test_lo_tu3_own_frame():
+    scenario, segments, cap = run("own_frame", 1, 29, "lo_tu3_own_frame")
+    [ref] = segments
+    frame = 2430
+
+    # a reading of the settings as the bench flips them would pass or drop other bytes of the frames before
+    line = build(scenario_own_frame(random.Random(29)))
+    early = reference(line, 1, scenario["expected"], scenario["cfg"], scenario["trace_sel"],
+                      frame_flips(scenario, line, LANE_LAG))[0]
+    moved = set(early["M"]) ^ set(ref["M"])
+    assert {m[1] for m in moved} == {0, 1}, "the flips decide no byte of the run"
+    assert all(m[0] % frame >= frame - LANE_LAG for m in moved), "a flip decides bytes away from a frame end"
+
+    # TUG-3 0 is dropped only in frames 68 and 69, TUG-3 1 passes only in frames 68 to 70
+    for t, frames in ((0, set(range(20, 74)) - {68, 69}), (1, {68, 69, 70})):
+        passed = {i // frame for i, tug3, *_ in ref["M"] if tug3 == t and i >= 20 * frame}
+        assert passed == frames, f"TUG-3 {t} passes in frames {sorted(passed)}"
+    tim = [d for d in ref["D"] if d[1] == 0 and d[2]]
+    uneq = [d for d in ref["D"] if d[1] == 1 and d[3]]
+    assert tim and tim[0][0] < 67 * frame and uneq and uneq[0][0] < 10 * frame
 
 
 # the large harness build alone takes about 30 CPU seconds, so CI leaves this run to make test-release

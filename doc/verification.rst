@@ -106,7 +106,8 @@ Each unit document lists the checks of its own tests in detail. Tests marked 1, 
      - Per-E1 tables and the add inverse table against a table model, duplicate refusal, lookups across a
        bank flip, the SNCP selector with hold-off, WTR and commands, both timers across their full range and
        counter wrap, command reads that meet an evaluation, hold-off started by SD and running under each
-       command, and WTR stopped by SD and by each command, checked against the request table
+       command, and WTR stopped by SD and by each command, checked against the request table, and a change
+       of settings in every cycle of the rotation, which must give each evaluation one copy of them
    * - ``test_desync.py``
      - 1, 16
      - Destuffing and the NCO loop bit-exact against the model at offsets up to 50 ppm, the leak at every

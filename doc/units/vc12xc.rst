@@ -553,6 +553,11 @@ which must agree.
        Each timer must end between its setting and its setting plus one rotation. The harness input
        ``frame_step`` advances the frame count by that many frames every cycle, so a run of 10^8 frames takes
        a few thousand cycles, and the last rotations before each expiry run at one frame per cycle.
+   * - ``sncp_settings_in_flight``
+     - An E1 on B with SD on A, while the settings change between SD ignored and non-revertive and SD
+       enabled and revertive with no wait-to-restore, once in every cycle of the rotation. Either copy keeps
+       B, and only the requests of the first with the revert rule of the second would select A, so the E1
+       must never leave B.
    * - ``sncp_timer_requests``
      - A 3-frame hold-off started and ended by SD alone, an 8-frame hold-off on A started under forced to B
        and still running under manual to A, lockout and a clear, then ending on A's SF, and wait-to-restore

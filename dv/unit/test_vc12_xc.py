@@ -712,6 +712,36 @@ class CopyModel:
 
 
 @cocotb.test()
+async def sncp_settings_in_flight(dut):
+    """A change of settings in any cycle of the rotation gives an evaluation the old or the new copy whole."""
+    b = Bench(dut)
+    await b.start()
+    await ClockCycles(dut.clk, 2 * E1S)
+    e = 5
+    await b.status(0, e, AIS)
+    await settle(b)
+    await b.status(0, e, EXC)
+    await settle(b)
+    assert (await b.probe(e))[0] == 1, "SF on A did not select B"
+
+    # With SD on A, both copies keep B: the old one ignores SD and does not revert, the new one acts on SD.
+    # Only the old requests with the new revert rule would take A back.
+    old = pack_cfg()
+    new = pack_cfg(sd_enable=1, revertive=1)
+    wait_new = 2 * E1S + 20
+    wait_old = 3 * E1S - 20
+    for phase in range(E1S):
+        dut.cfg.value = new
+        await cycles(dut, wait_new)
+        sel_b, _, _, _, switches = await b.probe(e)
+        assert sel_b == 1 and switches == 1, f"E1 {e} left B after a change of settings in phase {phase}"
+        dut.cfg.value = old
+        # one cycle more than a whole number of rotations, so the next change falls one phase later
+        await cycles(dut, wait_old)
+    assert (await b.probe(e))[:2] == (1, 0)
+
+
+@cocotb.test()
 async def sncp_timer_requests(dut):
     """Hold-off started by SD and running under each command, wait-to-restore stopped by SD and each command."""
     b = Bench(dut)

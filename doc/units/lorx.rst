@@ -603,10 +603,10 @@ enables in ``ho_cfg_i``. The causes that concern a TU-3 are TIM with ``ais_on_ti
 ``ais_on_uneq`` and PLM (``tim`` of ``ho_sts_i`` already includes ``tim_en``). A squelch is excused as LOM
 while the source is a line whose status shows LOM and none of those causes. The status runs a few cycles
 ahead of the beats, so the excuse is kept for as long as the slot's beats still carry the squelch, and it
-ends at the first beat without it. The two enables are sampled at the frame start of ``beat_i`` and used for
-that frame, as the HO monitor that set the squelch used them. A VC-4 in LOM whose squelch also has one of those causes therefore puts
-its TU-3s into AIS, and a TIM or UNEQ shown without its AIS enable leaves them alone. A squelch on a drop
-copy slot that is not sourced from a line is never excused.
+ends at the first beat without it. A VC-4 in LOM whose squelch also has one of those causes therefore puts
+its TU-3s into AIS, and a TIM or UNEQ shown without its AIS enable leaves them alone. The two enables are
+sampled at the frame start of ``beat_i`` and used for that frame, as the HO monitor that set the squelch
+used them. A squelch on a drop copy slot that is not sourced from a line is never excused.
 
 The monitor's beats go to ``vc3_o``. Its frame count (``frame_i``) counts the frame starts of the lane's own
 stream from reset, which equals the transmit frame count because the lane leaves reset with the timing
@@ -1105,15 +1105,15 @@ the cycle the reset ends, must return zero with its valid flag clear.
    * - Command
      - Result
    * - ``pytest dv/unit/test_lo_tu3.py`` (the release case included)
-     - All three runs pass
+     - All four runs pass
    * - Verilator ``-Wall`` and slang on ``cpd_lo_rx`` at ``N = 1`` and ``N = 16``
      - No warnings
    * - ``make cells CELLS_UNIT=cpd_lo_vc3``
-     - 14,007 cells with 1,516 flops and 42 RAM arrays, against 15,784 cells with 1,847 flops and 41 RAM
+     - 14,050 cells with 1,559 flops and 42 RAM arrays, against 15,784 cells with 1,847 flops and 41 RAM
        arrays with the written marks, arm and pending slot AIS bits in flops, and 67,561 cells with 13,931
        flops when all per-TUG-3 state was held in flops
    * - ``make cells CELLS_UNIT=cpd_lo_rx``
-     - 39,233 cells with 2,893 flops and 138 RAM arrays, against 41,008 cells with 3,224 flops and 137 RAM
+     - 39,339 cells with 2,969 flops and 138 RAM arrays, against 41,008 cells with 3,224 flops and 137 RAM
        arrays with those bits in flops, and 92,894 cells with 15,307 flops when all per-TUG-3 state was held
        in flops
 

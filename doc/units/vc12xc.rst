@@ -644,8 +644,8 @@ cell:
      - 8,981
      - 60
    * - Held in RAMs as described here
-     - 17,015
-     - 1,061
+     - 17,040
+     - 1,086
      - 87
 
 At ``N`` = 1 the unit has 11,782 cells and 838 flip-flops, so the flip-flops no longer grow with the number of

@@ -76,7 +76,8 @@ Each unit document lists the checks of its own tests in detail. Tests marked 1, 
    * - ``test_ho_poh.py``
      - 1, 16
      - Generated J1, B3, C2, G1 and H4 and both monitors (B3, TIM, PLM, UNEQ, REI, RDI, H4 sequence and LOM)
-       against an independent path model
+       against an independent path model, and the squelch of every payload byte with ``ais_on_tim`` and
+       ``c2_exp`` changed 16 cycles ahead of the monitor's frame start
    * - ``test_ho_poh_persist.py``
      - 1
      - The frame at which each filter of the VC-4 POH monitor accepts and clears (C2 with PLM and UNEQ, G1
@@ -98,13 +99,15 @@ Each unit document lists the checks of its own tests in detail. Tests marked 1, 
      - 1, 16
      - Every VC-12 beat against a reference receiver over a G.707 VC-4 builder, TU-12 pointer events, AIS and
        LOP, V5, J2 with CRC-7 and K4 status, the accepted J2, table reads, a relabelled source, a reset and a
-       quiet output while the RAMs clear, and the multiframe at which each V5 and K4 filter accepts
+       quiet output while the RAMs clear, the multiframe at which each V5 and K4 filter accepts, and every
+       VC-12 byte with the consequent TU-AIS enables changed 300 beats ahead of the lane's frame start
    * - ``test_vc12_xc.py``
      - 1, 16
      - Per-E1 tables and the add inverse table against a table model, duplicate refusal, lookups across a
        bank flip, the SNCP selector with hold-off, WTR and commands, both timers across their full range and
        counter wrap, command reads that meet an evaluation, hold-off started by SD and running under each
-       command, and WTR stopped by SD and by each command, checked against the request table
+       command, and WTR stopped by SD and by each command, checked against the request table, and a change
+       of settings in every cycle of the rotation, which must give each evaluation one copy of them
    * - ``test_desync.py``
      - 1, 16
      - Destuffing and the NCO loop bit-exact against the model at offsets up to 50 ppm, the leak at every
@@ -121,7 +124,7 @@ Each unit document lists the checks of its own tests in detail. Tests marked 1, 
      - 1, 16
      - Every timing field per cycle across the TTB wrap and the one-second mark, every SOH byte of both ports
        against the frame model, K1 and K2 from the host with the MS-RDI and MS-AIS overrides, a reset in
-       traffic
+       traffic, and settings changed at the host's flip instant with the beats lagging the timing generator
    * - ``test_host.py``
      - 1, 16
      - APB wait states and refusals, configuration reset values and masks, commit at frame start, table
@@ -138,7 +141,8 @@ Each unit document lists the checks of its own tests in detail. Tests marked 1, 
      - 1 (16 in the release cases)
      - TU-3 interpreters and the VC-3 monitor of one lane against a reference receiver: every VC-3 byte,
        increments, decrements, NDF, AIS and LOP, B3 and REI counts per frame, B3 blocks, C2, RDI and J1 in 16
-       and 64 bytes, fast acquisition, a reset in traffic
+       and 64 bytes, fast acquisition, a reset in traffic, and every VC-3 byte with the consequent TU-AIS
+       enables changed 24 beats ahead of the lane's frame start
    * - ``test_desync_c3.py``
      - 1
      - The C-3 destuffer, group egress engine and group loop against an independent C-3 mapper: every bit

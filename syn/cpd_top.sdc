@@ -21,14 +21,17 @@ if {[llength $clocks] > 1} {
   set_clock_groups -asynchronous -allow_paths {*}$groups
 }
 
-# a port belongs to the clock its name starts with (tx_ to tx_clk where the unit has it), and every other
-# port to the last clock found, tx_clk or clk
+# A port belongs to the clock its name starts with, and every other port to the last clock found, tx_clk
+# or clk. In a receive unit with clk and tx_clk, the report and DCC ports also belong to tx_clk.
 proc port_clock {port clocks} {
   set name [get_full_name $port]
   foreach prefix {rx_w rx_e rx tx} {
     if {[string match "${prefix}_*" $name] && [lsearch $clocks ${prefix}_clk] >= 0} {
       return ${prefix}_clk
     }
+  }
+  if {[lsearch $clocks tx_clk] >= 0 && ([string match "rpt_*" $name] || [string match "dcc*" $name])} {
+    return tx_clk
   }
   return [lindex $clocks end]
 }

@@ -1167,17 +1167,16 @@ built, or a weakness found by a test, a review or reasoning.
        and 0.66 to 0.84 UI (DS3) over 32 frames in ``tu3_jitter_line_offset`` (measured at eee167d). The
        specification counts these adjustments as pointer activity, so no target is missed, but such a line
        is not kept within 0.25 UI (``test_line_offset_jitter_on_the_model``, two expected failures on the
-       model, unchanged by the new credits). At the reset loop settings the group loop takes over 200 frames
-       to settle, so the phase cases set a longer acquisition.
+       model, unchanged by the new credits).
    * - E3 and DS3
-     - At the bench's loop settings (``acq_frames`` = 120) the group loop ends acquisition before its
-       integral term has settled from the re-centre, and the 0 ppm DS3 group of ``test_desync_c3_ds3`` leaves
-       it with its period 1.3 ppm off. In tracking that becomes a phase drift of 0.25 UI between the frames
-       before its AU-4 increment at frame 160 and frame 224, with a time constant of about 90 frames, in a run
-       without any adjustment as well. It stays within the jitter target, and the test holds the adjustment
-       against that run (0.045 UI), so the drift is reported (0.298 UI against the phase before the
-       adjustment) but no check fails. After an AU-4 increment at -20 ppm the largest step is 0.125 UI,
-       exactly the limit.
+     - The group acquisition (52 frames) settles within 64 frames of a path start on the model's sources,
+       0.000 to 0.202 UI over every 32 frames from frame 64 at -20 to +20 ppm, except E3 at -5 ppm with the
+       TU-3 at pointer 600 (0.276 UI, a strict expected failure of
+       ``test_group_loop_settles_within_64_frames_of_the_path_start``), where the justification staircase
+       leaves the acquired period 1.9 ppm off. A rate that the input shows only for a while after the path
+       start is learnt as the tributary's rate and given back by the tracking gains over hundreds of frames.
+       The E3 mapper of the unit bench starts that way, so ``test_desync_c3_e3`` is a strict expected
+       failure (2.062 UI at -20 ppm and 0.410 UI at +20 ppm over 32 frames from frame 64).
    * - E3 and DS3
      - The lanes' 128-frame B3 blocks count the lane's own frame starts since reset, which match the transmit
        frame count only when both leave reset together. The J1 trace engine clears a period at each AIS or

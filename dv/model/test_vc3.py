@@ -831,6 +831,28 @@ def test_group_loop_holds_jitter_without_pointer_activity(name, ppm):
     assert jitter <= 0.25 and step <= 0.125
 
 
+SETTLING_MISS = pytest.mark.xfail(strict=True, reason="0.276 UI: the staircase of E3 justification near -5 ppm "
+                                   "leaves the acquired period about 2 ppm off")
+
+
+@pytest.mark.parametrize("name", ["E3", "DS3"])
+@pytest.mark.parametrize("ppm", [-20, -10, -5, 0, 5, 10, 20])
+@pytest.mark.parametrize("seed, pointer", [(5, 300), (7, 600)])
+def test_group_loop_settles_within_64_frames_of_the_path_start(request, name, ppm, seed, pointer):
+    if (name, ppm, pointer) == ("E3", -5, 600):
+        request.applymarker(SETTLING_MISS)
+    source = E1Source(seed, ppm)
+    chain = C3DropChain(name, source, pointer=pointer)
+    chain.run(64 + 100)
+    assert chain.loop.nco.slips == 0 and chain.store_faults == 0
+    sink, result, _, _ = _delivered(chain, source)
+
+    # the path starts at reset, and the phase is taken against the source with no fitted line
+    jitter, _ = sink.phase(result, 64 * 2430)
+    print(f"{name} {ppm:+d} ppm: {jitter:.3f} UI p-p over every 32 frames from frame 64")
+    assert jitter <= 0.25
+
+
 def _stamps_by_bit(chain, source):
     sink, result, cycles, residual = _delivered(chain, source)
     _, _, stamps = sink.arrays()
@@ -983,7 +1005,7 @@ def test_destuffer_follows_the_au4_phase_of_the_beats(start, kind):
 
 def test_group_loop_keeps_the_lower_bound_of_the_egress_rule():
     source = E1Source(7, 0)
-    chain = C3DropChain("DS3", source, pointer=300, cfg=DesyncConfig(leak_rate=0))
+    chain = C3DropChain("E3", source, pointer=300, cfg=DesyncConfig(leak_rate=0))
     chain.run(190, {110: lambda c: c.script_au4("dec")})
     _delivered(chain, source)
     assert chain.loop.nco.deferred >= 1

@@ -18,6 +18,11 @@ AVAIL_MIN = 21
 AVAIL_MAX = 96
 KP_BASE = 10
 KI_BASE = 19
+ACQ_FRAMES = 52
+PULL_FRAMES = 12
+PULL_KP = 11
+ACQ_KP = 12
+ACQ_KI = 21
 STORE_BYTES = 128
 SINCE_MAX = 127
 AU4_ROW_UNITS = 87
@@ -219,7 +224,7 @@ class GroupLoop:
             s.I = ((pub.W >> 3) - CENTRE_BYTES) & 0x1FFF
             s.acc = 0
             s.seen = pub.phi
-            s.acq = self.cfg.acq_frames
+            s.acq = ACQ_FRAMES
             s.ais = 0
             return True
         s.ais = 1
@@ -290,13 +295,16 @@ class GroupLoop:
             delay = pub.age - PUBLISH_DELAY
             x = pub.last * ((delay < 3 * n) + (delay < 6 * n)) + pub.prev * (delay < 3 * n)
             big = (((fill - rate.fill_centre) << 8) - s.acc - box(x) + rate.box_mean) << 16
-            if s.acq:
-                kp = cfg.acq_kp_shift + KP_BASE
-                ki = cfg.acq_ki_shift + KI_BASE
+            # proportional pull-in, then a fast integral, then tracking
+            if s.acq > ACQ_FRAMES - PULL_FRAMES:
+                kp, ki = PULL_KP, None
+            elif s.acq:
+                kp, ki = ACQ_KP, ACQ_KI
             else:
                 kp = cfg.kp_shift + KP_BASE
                 ki = cfg.ki_shift + KI_BASE
-            s.P = max(P_MIN, min(P_MAX, s.P - ((big + (1 << (ki - 1))) >> ki)))
+            if ki is not None:
+                s.P = max(P_MIN, min(P_MAX, s.P - ((big + (1 << (ki - 1))) >> ki)))
             period = max(P_MIN, min(P_MAX, s.P - (big >> kp)))
             # a step back waits for room, so the first byte of the next pass keeps the egress rule's lower bound
             if leak_bit != s.lbit:

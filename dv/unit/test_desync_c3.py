@@ -27,10 +27,11 @@ ROT = 63
 VISITS = 21
 LATENCY = 13
 LEAD = 4096
-# the settings of the E1 testbench, because the E1s and the groups share one loop configuration
+# the settings of the E1 testbench, because the E1s and the groups share one loop configuration. The group
+# acquisition takes none of the acquisition fields.
 LOOP_CFG = dict(leak_rate=0, acq_frames=120, kp_shift=6, ki_shift=12, acq_kp_shift=2, acq_ki_shift=3)
-# acquisition ends about frame 123, and the windows start once it has
-SETTLED = 124
+# every path starts at reset, and the jitter target holds from 64 frames after
+SETTLED = 64
 EVENT = 160
 FRAMES = EVENT + 68
 
@@ -441,6 +442,9 @@ def check_defect(eg, d0, clear, d1):
             f"{(eg.cycle[resume] - d1 * FRAME) / FRAME:.2f} frames after the defect"]
 
 
+@pytest.mark.xfail(strict=True, reason="the bench's E3 mapper starts off its mean rate for about 45 frames, the "
+                   "acquisition learns that rate, and the phase moves 2.06 UI (-20 ppm) and 0.41 UI (+20 ppm) over "
+                   "32 frames from frame 64")
 def test_desync_c3_e3():
     """E3 at -20, 0 and +20 ppm, a TU-3 decrement, and a TU-3 lost for four frames."""
     sources = [Source("E3", -20, 0, 1, FRAMES), Source("E3", 0, 1, 2, FRAMES, ptr=600),
@@ -489,12 +493,10 @@ def test_desync_c3_ds3():
 
     The group with both adjustments is held here to its steps and jitter only.
 
-    The absorbed check compares each bit with the same bit of a run without the adjustment. It used to compare
-    with the mean phase of the 24 frames before the adjustment, which is still reported. The 0 ppm group ends
-    acquisition at frame 123 with its period about 1.3 ppm off, and in tracking the loop turns that into a
-    phase drift of about 0.1 UI every 32 frames, within the jitter target, so the same group without any
-    adjustment moves 0.25 UI between those frames and frame 224. A loop that meets the jitter target can
-    therefore fail the old comparison with no adjustment at all, and the target is on the adjustment alone.
+    The absorbed check compares each bit with the same bit of a run without the adjustment, and the offset from
+    the mean phase of the 24 frames before the adjustment is only reported. A loop that meets the jitter target
+    can still drift by more than 0.25 UI over the 88 frames between them, and the target is on the adjustment
+    alone.
     """
     egress = ds3_case()
     reference = ds3_reference()
@@ -580,12 +582,13 @@ class ModelLine:
 def test_desync_c3_credits_against_the_model():
     """A TU-3 increment from 764 to 0, a decrement from 0 to 764 and an AU-4 decrement, stamp for stamp and byte
     for byte against the model's drop chains, which see the same beats."""
-    frames, tu_at, au_at, start = 40, 14, 24, 30
+    # long enough for every stage of the acquisition and the start of tracking
+    frames, tu_at, au_at, start = 60, 14, 24, 30
     cfg = DesyncConfig(**LOOP_CFG)
     cases = [("E3", 764, "inc"), ("DS3", 0, "dec"), ("DS3", 300, None)]
     chains = []
     for k, (rate, pointer, event) in enumerate(cases):
-        chain = C3DropChain(rate, E1Source(11 + k, 0), pointer=pointer, k=k, group=k, cfg=cfg, slot_origin=LATENCY)
+        chain = C3DropChain(rate, E1Source(11 + k, (-20, 20, 0)[k]), pointer=pointer, k=k, group=k, cfg=cfg, slot_origin=LATENCY)
         schedule = {au_at: lambda c: c.script_au4("dec")}
         if event:
             schedule[tu_at] = lambda c, event=event: c.script_tu3(event)

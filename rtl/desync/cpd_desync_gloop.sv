@@ -6,7 +6,7 @@ module cpd_desync_gloop
     input  logic                            clk,
     input  logic                            rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    // the leak rate and acquisition length are applied by the engine
+    // only the tracking shifts are used here
     input  cpd_cfg_desync_t                 cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  cpd_group_rot_t                  rot_i,
@@ -116,11 +116,18 @@ module cpd_desync_gloop
   wide_t                        prop_q;
   wide_t                        psub_q;
 
+  // no integral term in the pull-in, so the start error does not wind up P
+  logic                         pull_w;
+
   always_comb begin
-    big_w = wide_t'(err_q) <<< GAIN_SHIFT;
-    if (r2.st.acq != '0) begin
-      kp_w = SHIFT_W'(cfg_i.acq_kp_shift) + SHIFT_W'(GROUP_KP_BASE);
-      ki_w = SHIFT_W'(cfg_i.acq_ki_shift) + SHIFT_W'(GROUP_KI_BASE);
+    big_w  = wide_t'(err_q) <<< GAIN_SHIFT;
+    pull_w = (r2.st.acq > 8'(GROUP_ACQ_FRAMES - GROUP_PULL_FRAMES));
+    if (pull_w) begin
+      kp_w = SHIFT_W'(GROUP_PULL_KP);
+      ki_w = SHIFT_W'(GROUP_ACQ_KI);
+    end else if (r2.st.acq != '0) begin
+      kp_w = SHIFT_W'(GROUP_ACQ_KP);
+      ki_w = SHIFT_W'(GROUP_ACQ_KI);
     end else begin
       kp_w = SHIFT_W'(cfg_i.kp_shift) + SHIFT_W'(GROUP_KP_BASE);
       ki_w = SHIFT_W'(cfg_i.ki_shift) + SHIFT_W'(GROUP_KI_BASE);
@@ -135,7 +142,8 @@ module cpd_desync_gloop
     end else begin
       r3     <= r2;
       prop_q <= big_w >>> kp_w;
-      psub_q <= wide_t'(r2.st.p) - ((big_w + (wide_t'(1) <<< (ki_w - 1'b1))) >>> ki_w);
+      if (pull_w) psub_q <= wide_t'(r2.st.p);
+      else psub_q <= wide_t'(r2.st.p) - ((big_w + (wide_t'(1) <<< (ki_w - 1'b1))) >>> ki_w);
     end
   end
 

@@ -1169,14 +1169,16 @@ built, or a weakness found by a test, a review or reasoning.
        is not kept within 0.25 UI (``test_line_offset_jitter_on_the_model``, two expected failures on the
        model, unchanged by the new credits).
    * - E3 and DS3
-     - The group acquisition (52 frames) settles within 64 frames of a path start on the model's sources,
-       0.000 to 0.202 UI over every 32 frames from frame 64 at -20 to +20 ppm, except E3 at -5 ppm with the
-       TU-3 at pointer 600 (0.276 UI, a strict expected failure of
-       ``test_group_loop_settles_within_64_frames_of_the_path_start``), where the justification staircase
-       leaves the acquired period 1.9 ppm off. A rate that the input shows only for a while after the path
-       start is learnt as the tributary's rate and given back by the tracking gains over hundreds of frames.
-       The E3 mapper of the unit bench starts that way, so ``test_desync_c3_e3`` is a strict expected
-       failure (2.062 UI at -20 ppm and 0.410 UI at +20 ppm over 32 frames from frame 64).
+     - The group acquisition (52 frames) settles within 64 frames of a path start on the model's sources, at
+       most 0.247 UI over every 32 frames from frame 64 at -20 to +20 ppm (E3 and DS3, TU-3 pointers 0, 300,
+       600 and 764). The margin is smallest for an E3 within a few ppm of nominal, whose justification moves
+       its bits by a whole UI at long intervals. A tributary offset that the input shows only some time after
+       the path start is not acquired in time. The E3 mapper of the unit bench holds the nominal rate for
+       about 45 frames after its start at -20 ppm, so ``test_desync_c3_e3`` is a strict expected failure
+       (2.124 UI at -20 ppm and 0.334 UI at +20 ppm over 32 frames from frame 64, and still 1.244 UI at
+       -20 ppm from frame 124). The block's own C-3 mapper does not start that way. A longer acquisition
+       that would follow such a start follows the single-UI steps of the near-nominal E3 as well, and misses
+       the target there (up to 0.375 UI with 56 and 0.438 UI with 60 frames of acquisition on the model).
    * - E3 and DS3
      - The lanes' 128-frame B3 blocks count the lane's own frame starts since reset, which match the transmit
        frame count only when both leave reset together. The J1 trace engine clears a period at each AIS or

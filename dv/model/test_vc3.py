@@ -831,16 +831,10 @@ def test_group_loop_holds_jitter_without_pointer_activity(name, ppm):
     assert jitter <= 0.25 and step <= 0.125
 
 
-SETTLING_MISS = pytest.mark.xfail(strict=True, reason="0.276 UI: the staircase of E3 justification near -5 ppm "
-                                   "leaves the acquired period about 2 ppm off")
-
-
 @pytest.mark.parametrize("name", ["E3", "DS3"])
-@pytest.mark.parametrize("ppm", [-20, -10, -5, 0, 5, 10, 20])
-@pytest.mark.parametrize("seed, pointer", [(5, 300), (7, 600)])
-def test_group_loop_settles_within_64_frames_of_the_path_start(request, name, ppm, seed, pointer):
-    if (name, ppm, pointer) == ("E3", -5, 600):
-        request.applymarker(SETTLING_MISS)
+@pytest.mark.parametrize("ppm", [-20, -10, -5, -2, 0, 2, 5, 10, 20])
+@pytest.mark.parametrize("seed, pointer", [(5, 300), (7, 600), (5, 0)])
+def test_group_loop_settles_within_64_frames_of_the_path_start(name, ppm, seed, pointer):
     source = E1Source(seed, ppm)
     chain = C3DropChain(name, source, pointer=pointer)
     chain.run(64 + 100)

@@ -19,10 +19,11 @@ AVAIL_MAX = 96
 KP_BASE = 10
 KI_BASE = 19
 ACQ_FRAMES = 52
-PULL_FRAMES = 12
+PULL_FRAMES = 16
 PULL_KP = 11
 ACQ_KP = 12
 ACQ_KI = 21
+SMOOTH = 4
 STORE_BYTES = 128
 SINCE_MAX = 127
 AU4_ROW_UNITS = 87
@@ -206,6 +207,7 @@ class GroupNco:
     room: int = 0
     slips: int = 0
     deferred: int = 0
+    avg: int = 0
 
 
 class GroupLoop:
@@ -223,6 +225,7 @@ class GroupLoop:
         if pub.since >= CENTRE_BYTES and ((pub.W >> 3) - s.I) % 8192 >= CENTRE_BYTES:
             s.I = ((pub.W >> 3) - CENTRE_BYTES) & 0x1FFF
             s.acc = 0
+            s.avg = 0
             s.seen = pub.phi
             s.acq = ACQ_FRAMES
             s.ais = 0
@@ -294,7 +297,9 @@ class GroupLoop:
             n = self.n
             delay = pub.age - PUBLISH_DELAY
             x = pub.last * ((delay < 3 * n) + (delay < 6 * n)) + pub.prev * (delay < 3 * n)
-            big = (((fill - rate.fill_centre) << 8) - s.acc - box(x) + rate.box_mean) << 16
+            e = ((fill - rate.fill_centre) << 8) - s.acc - box(x) + rate.box_mean
+            s.avg += (e - s.avg) >> SMOOTH
+            big = s.avg << 16
             # proportional pull-in, then a fast integral, then tracking
             if s.acq > ACQ_FRAMES - PULL_FRAMES:
                 kp, ki = PULL_KP, None

@@ -442,9 +442,9 @@ def check_defect(eg, d0, clear, d1):
             f"{(eg.cycle[resume] - d1 * FRAME) / FRAME:.2f} frames after the defect"]
 
 
-@pytest.mark.xfail(strict=True, reason="the bench's E3 mapper starts off its mean rate for about 45 frames, the "
-                   "acquisition learns that rate, and the phase moves 2.06 UI (-20 ppm) and 0.41 UI (+20 ppm) over "
-                   "32 frames from frame 64")
+@pytest.mark.xfail(strict=True, reason="the bench's E3 mapper holds the nominal rate for about 45 frames after its "
+                   "start at -20 ppm, which the acquisition does not follow, and the phase moves 2.12 UI (-20 ppm) "
+                   "and 0.33 UI (+20 ppm) over 32 frames from frame 64")
 def test_desync_c3_e3():
     """E3 at -20, 0 and +20 ppm, a TU-3 decrement, and a TU-3 lost for four frames."""
     sources = [Source("E3", -20, 0, 1, FRAMES), Source("E3", 0, 1, 2, FRAMES, ptr=600),

@@ -45,9 +45,9 @@ module cpd_desync_gloop
 
   // fill and leak
   cpd_group_rot_t               r1;
-  acc_t                         acc1_q;
-  logic signed    [ CORR_W-1:0] corr1_q;
+  logic signed    [  ERR_W-1:0] base_q;
   logic signed    [ FILL_W-1:0] fill_q;
+  logic signed    [  ERR_W-1:0] centre_w;
   logic           [PHASE_W-1:0] phase_w;
   stamp_t                       lead_w;
   cpd_group_nco_t               st1_w;
@@ -56,9 +56,10 @@ module cpd_desync_gloop
   // a step back waits for a rotation whose first byte was at least one sixteenth clear of being due, so
   // that it never makes a byte due that the last pass found not due
   always_comb begin
+    centre_w = ERR_W'(group_fill_centre(rot_i.mode)) <<< LEAK_SHIFT;
     phase_w = (PHASE_W'(rot_i.wbits) << TICK_W) - (PHASE_W'(rot_i.st.rd) << BYTE_TICKS_SHIFT);
-    lead_w  = rot_i.st.t[T_W-1:FRAC] - rot_i.t;
-    st1_w   = rot_i.st;
+    lead_w = rot_i.st.t[T_W-1:FRAC] - rot_i.t;
+    st1_w = rot_i.st;
     defer_w = 1'b0;
     if (rot_i.data && (rot_i.lbit != rot_i.st.lbit)) begin
       if (rot_i.st.acc >= acc_t'(LEAK_Q)) begin
@@ -77,33 +78,37 @@ module cpd_desync_gloop
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      r1      <= '0;
-      acc1_q  <= '0;
-      corr1_q <= '0;
-      fill_q  <= '0;
+      r1     <= '0;
+      base_q <= '0;
+      fill_q <= '0;
     end else begin
-      r1      <= rot_i;
-      r1.st   <= st1_w;
+      r1 <= rot_i;
+      r1.st <= st1_w;
       r1.lbit <= defer_w ? rot_i.st.lbit : rot_i.lbit;
-      acc1_q  <= rot_i.st.acc;
-      corr1_q <= corr_i;
-      fill_q  <= FILL_W'($signed(phase_w)) + FILL_W'($signed(lead_w));
+      base_q <= ERR_W'(corr_i) - ERR_W'(rot_i.st.acc) - ERR_W'(rot_i.st.avg) - centre_w;
+      fill_q <= FILL_W'($signed(phase_w)) + FILL_W'($signed(lead_w));
     end
   end
 
-  // error
+  // smoothed error
   cpd_group_rot_t             r2;
+  logic signed    [ERR_W-1:0] diff_w;
+  logic signed    [ERR_W-1:0] avg_w;
   logic signed    [ERR_W-1:0] err_q;
+
+  always_comb begin
+    diff_w = (ERR_W'(fill_q) <<< LEAK_SHIFT) + base_q;
+    avg_w  = ERR_W'(r1.st.avg) + (diff_w >>> GROUP_SMOOTH);
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       r2    <= '0;
       err_q <= '0;
     end else begin
-      r2 <= r1;
-      err_q <= ((ERR_W'(fill_q) - ERR_W'(group_fill_centre(
-          r1.mode
-      ))) <<< LEAK_SHIFT) - ERR_W'(acc1_q) + ERR_W'(corr1_q);
+      r2    <= r1;
+      err_q <= avg_w;
+      if (r1.data) r2.st.avg <= GROUP_AVG_W'(avg_w);
     end
   end
 
@@ -193,6 +198,9 @@ module cpd_desync_gloop
     rot_o.valid |-> (pe_o >= GROUP_P_MIN) && (pe_o <= GROUP_P_MAX));
   cpd_a_rotation_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) rot_i.valid |=> !rot_i.valid);
+  cpd_a_avg_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    r1.valid && r1.data |-> (avg_w == ERR_W'(GROUP_AVG_W'(avg_w))));
 `endif
 
 endmodule

@@ -462,6 +462,7 @@ module cpd_desync_group
     if (recentre_w) begin
       r2_w.st.rd  = rc1;
       r2_w.st.acc = '0;
+      r2_w.st.avg = '0;
       r2_w.st.acq = 8'(GROUP_ACQ_FRAMES);
       r2_w.st.ais = 1'b0;
     end

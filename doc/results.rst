@@ -1169,11 +1169,15 @@ built, or a weakness found by a test, a review or reasoning.
        is not kept within 0.25 UI (``test_line_offset_jitter_on_the_model``, two expected failures on the
        model, unchanged by the new credits).
    * - E3 and DS3
-     - The group acquisition (52 frames) settles within 64 frames of a path start on the model's sources, at
-       most 0.247 UI over every 32 frames from frame 64 at -20 to +20 ppm (E3 and DS3, TU-3 pointers 0, 300,
-       600 and 764). The margin is smallest for an E3 within a few ppm of nominal, whose justification moves
-       its bits by a whole UI at long intervals. A tributary offset that the input shows only some time after
-       the path start is not acquired in time. The E3 mapper of the unit bench holds the nominal rate for
+     - The group acquisition (52 frames) settles within 64 frames of a path start at reset on the model's
+       sources, at most 0.247 UI over every 32 frames from frame 64 at -20 to +20 ppm (E3 and DS3, TU-3
+       pointers 0, 300, 600 and 764). A path started while the tributary's mapper runs is not held as well,
+       because the period word that the acquisition leaves depends on where the E3 justification steps fall.
+       With the path started 8.71 frames after reset the E3 moves 0.285, 0.375, 0.258, 0.438 and 0.313 UI over
+       32 frames from 64 frames after its data began at -20, -5, +2, +5 and +20 ppm (strict expected failures
+       of ``test_group_loop_settles_after_a_path_start_in_traffic``), and other start instants give up to
+       0.55 UI. The DS3 and the E3 at 0 ppm meet the target there. A tributary offset that the input shows
+       only some time after the path start is not acquired in time. The E3 mapper of the unit bench holds the nominal rate for
        about 45 frames after its start at -20 ppm, so ``test_desync_c3_e3`` is a strict expected failure
        (2.124 UI at -20 ppm and 0.334 UI at +20 ppm over 32 frames from frame 64, and still 1.244 UI at
        -20 ppm from frame 124). The block's own C-3 mapper does not start that way. A longer acquisition

@@ -847,6 +847,27 @@ def test_group_loop_settles_within_64_frames_of_the_path_start(name, ppm, seed, 
     assert jitter <= 0.25
 
 
+TRAFFIC_MISSES = {-20: 0.285, -5: 0.375, 2: 0.258, 5: 0.438, 20: 0.313}
+
+
+@pytest.mark.parametrize("name, pointer", [("E3", 300), ("DS3", 10)])
+@pytest.mark.parametrize("ppm", [-20, -5, 0, 2, 5, 20])
+def test_group_loop_settles_after_a_path_start_in_traffic(request, name, pointer, ppm):
+    """The path starts 8.71 frames after reset, with the mapper already running, as a drop set up on a live line."""
+    if name == "E3" and ppm in TRAFFIC_MISSES:
+        request.applymarker(pytest.mark.xfail(strict=True, reason=(
+            f"{TRAFFIC_MISSES[ppm]} UI: the period word that the acquisition leaves depends on where the E3 "
+            "justification steps fall, and the tracking gains follow the error too slowly")))
+    source = E1Source(7, ppm)
+    chain = C3DropChain(name, source, pointer=pointer)
+    chain.run(9 + 180, start=int(8.71 * 2430))
+    assert chain.loop.nco.slips == 0 and chain.store_faults == 0
+    sink, result, cycles, _ = _delivered(chain, source)
+    jitter, _ = sink.phase(result, cycles[0] + 64 * 2430)
+    print(f"{name} {ppm:+d} ppm: {jitter:.3f} UI p-p over every 32 frames from 64 frames after the data began")
+    assert jitter <= 0.25
+
+
 def _stamps_by_bit(chain, source):
     sink, result, cycles, residual = _delivered(chain, source)
     _, _, stamps = sink.arrays()

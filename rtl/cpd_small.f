@@ -14,6 +14,7 @@ rtl/common/cpd_ram_1r1w.sv
 rtl/common/cpd_ram_1r1w_2clk.sv
 rtl/common/cpd_ram_1rw.sv
 rtl/common/cpd_ram_tile_grid.sv
+rtl/common/cpd_rst_level.sv
 rtl/common/cpd_rst_sync.sv
 rtl/common/cpd_sync_bits.sv
 rtl/common/cpd_trace16.sv

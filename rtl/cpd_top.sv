@@ -76,7 +76,7 @@ module cpd_top
   // resets
   logic rx_rst_sync_n [LINES];
   logic tx_rst_sync_n;
-  logic rx_rst_in_tx_n [LINES];
+  logic rx_rst_in_tx [LINES];
   logic rx_clk [LINES];
   logic rx_rst_in_n [LINES];
   logic [7:0] rx_data [LINES];
@@ -238,10 +238,14 @@ module cpd_top
       .rst_out_n(rx_rst_sync_n[l])
     );
 
-    cpd_rst_sync u_rx_rst_in_tx (
-      .clk      (tx_clk),
-      .rst_in_n (rx_rst_in_n[l]),
-      .rst_out_n(rx_rst_in_tx_n[l])
+    // the receive reset reaches transmit logic only as a synchronized level
+    cpd_rst_level #(
+      .HOLD(2)
+    ) u_rx_rst_in_tx (
+      .clk       (tx_clk),
+      .rst_n     (tx_rst_sync_n),
+      .peer_rst_n(rx_rst_in_n[l]),
+      .peer_rst_o(rx_rst_in_tx[l])
     );
 
     cpd_cfg_cdc u_cfg_cdc (
@@ -322,7 +326,7 @@ module cpd_top
     // a line in reset or with a stopped clock looks like LOS
     always_comb begin
       line_sts[l] = line_sts_rx[l];
-      line_sts[l].los = line_sts_rx[l].los | clk_dead[l] | ~rx_rst_in_tx_n[l];
+      line_sts[l].los = line_sts_rx[l].los | clk_dead[l] | rx_rst_in_tx[l];
       line_fail[l] = line_sts[l].los | line_sts[l].lof | line_sts[l].ms_ais;
       line_sf[l] = line_fail[l] | line_sts[l].b2_exc;
       line_sd[l] = line_sts[l].b2_deg;
@@ -682,7 +686,7 @@ module cpd_top
     status = '0;
     for (int l = 0; l < int'(LINES); l++) begin
       status.line[l] = line_sts[l];
-      status.rx_reset[l] = ~rx_rst_in_tx_n[l];
+      status.rx_reset[l] = rx_rst_in_tx[l];
       status.clk_dead[l] = clk_dead[l];
       status.ho[l] = ho_sts[l];
       status.hopp_slip[l] = hopp_slip[l];

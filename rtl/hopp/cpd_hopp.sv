@@ -76,6 +76,7 @@ module cpd_hopp
         .src_clk  (rx_clk),
         .src_rst_n(rx_rst_n),
         .src_bin_i(wptr_rx[s]),
+        .src_jump_i(1'b0),
         .dst_clk  (tx_clk),
         .dst_rst_n(tx_rst_n),
         .dst_bin_o(wptr_tx[s])

@@ -12,8 +12,7 @@ module cpd_cfg_cdc
 
   localparam int unsigned SETTLE_CYCLES = 3;
 
-  logic           tx_rst_stage_n;
-  logic           tx_rst_seen_n;
+  logic           tx_in_reset;
   logic           toggle_sync;
   logic           toggle_seen;
   logic     [1:0] settle;
@@ -23,17 +22,14 @@ module cpd_cfg_cdc
   logic           capture;
   logic           apply;
 
-  // transmit reset in this domain, stretched to four edges so the toggle synchronizer has settled on release
-  cpd_rst_sync u_tx_rst_stage (
-      .clk      (rx_clk),
-      .rst_in_n (tx_rst_n),
-      .rst_out_n(tx_rst_stage_n)
-  );
-
-  cpd_rst_sync u_tx_rst_seen (
-      .clk      (rx_clk),
-      .rst_in_n (tx_rst_stage_n),
-      .rst_out_n(tx_rst_seen_n)
+  // transmit reset as a level in this domain, held two edges past its release so the toggle has settled
+  cpd_rst_level #(
+      .HOLD(2)
+  ) u_tx_rst (
+      .clk       (rx_clk),
+      .rst_n     (rx_rst_n),
+      .peer_rst_n(tx_rst_n),
+      .peer_rst_o(tx_in_reset)
   );
 
   cpd_sync_bits #(
@@ -45,8 +41,10 @@ module cpd_cfg_cdc
       .q_o  (toggle_sync)
   );
 
-  assign capture = running && tx_rst_seen_n && (toggle_sync != toggle_seen);
-  assign apply   = running && staged && rx_fs && !capture;
+  // A transmit reset clears the toggle, which can reach the capture a cycle before the level does. The
+  // level then discards the staged copy before any frame start can apply it.
+  assign capture = running && !tx_in_reset && (toggle_sync != toggle_seen);
+  assign apply   = running && staged && rx_fs && !capture && !tx_in_reset;
 
   // start-up, then staged updates applied at frame start
   always_ff @(posedge rx_clk or negedge rx_rst_n) begin
@@ -62,13 +60,13 @@ module cpd_cfg_cdc
         toggle_seen <= toggle_sync;
       end
     end else begin
-      if (!tx_rst_seen_n || capture) begin
+      if (tx_in_reset || capture) begin
         toggle_seen <= toggle_sync;
       end
-      if (capture) begin
-        staged <= 1'b1;
-      end else if (apply) begin
+      if (tx_in_reset || apply) begin
         staged <= 1'b0;
+      end else if (capture) begin
+        staged <= 1'b1;
       end
     end
   end
@@ -101,9 +99,11 @@ module cpd_cfg_cdc
       rx_fs
   ));
   a_no_capture_in_tx_reset :
-  assert property (@(posedge rx_clk) disable iff (!rx_rst_n) running && !tx_rst_seen_n |=> $stable(
+  assert property (@(posedge rx_clk) disable iff (!rx_rst_n) running && tx_in_reset |=> $stable(
       stage_cfg
   ));
+  a_nothing_staged_in_tx_reset :
+  assert property (@(posedge rx_clk) disable iff (!rx_rst_n) tx_in_reset |=> !staged);
 `endif
 
 endmodule

@@ -498,45 +498,38 @@ module cpd_rx_soh
     end
   end
 
-  // crossing resets, so a reset on either side flushes both ends of every FIFO
-  logic cdc_rst_in_n;
-  logic cdc_rx_rst_n;
-  logic cdc_tx_rst_n;
-
-  assign cdc_rst_in_n = rst_n & tx_rst_n;
-
-  cpd_rst_sync u_cdc_rx_rst (
-      .clk      (clk),
-      .rst_in_n (cdc_rst_in_n),
-      .rst_out_n(cdc_rx_rst_n)
-  );
-
-  cpd_rst_sync u_cdc_tx_rst (
-      .clk      (tx_clk),
-      .rst_in_n (cdc_rst_in_n),
-      .rst_out_n(cdc_tx_rst_n)
-  );
-
   // report FIFO, drained every transmit cycle
+  logic report_flush;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic report_flush_tx;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // each FIFO side takes only its own domain's reset, and a reset of either side flushes the FIFO
   cpd_async_fifo #(
       .WIDTH     ($bits(cpd_rx_report_t)),
       .DEPTH_LOG2(RPT_DEPTH_LOG2)
   ) u_rpt_fifo (
       .wclk    (clk),
-      .wrst_n  (cdc_rx_rst_n),
+      .wrst_n  (rst_n),
       .wvalid_i(frame_end),
       .wdata_i (report),
       .wready_o(report_ready),
+      .wflush_o(report_flush),
       .rclk    (tx_clk),
-      .rrst_n  (cdc_tx_rst_n),
+      .rrst_n  (tx_rst_n),
       .rvalid_o(rpt_valid_o),
       .rdata_o (rpt_o),
-      .rready_i(1'b1)
+      .rready_i(1'b1),
+      .rflush_o(report_flush_tx)
   );
 
   // DCC FIFOs
   logic dccr_room;
   logic dccm_room;
+  logic dccr_flush_rx;
+  logic dccm_flush_rx;
+  logic dccr_flush_tx;
+  logic dccm_flush_tx;
   logic dccr_drop_toggle;
   logic dccm_drop_toggle;
 
@@ -545,15 +538,17 @@ module cpd_rx_soh
       .DEPTH_LOG2(DCCR_DEPTH_LOG2)
   ) u_dccr_fifo (
       .wclk    (clk),
-      .wrst_n  (cdc_rx_rst_n),
+      .wrst_n  (rst_n),
       .wvalid_i(at_dccr),
       .wdata_i (beat_q.data),
       .wready_o(dccr_room),
+      .wflush_o(dccr_flush_rx),
       .rclk    (tx_clk),
-      .rrst_n  (cdc_tx_rst_n),
+      .rrst_n  (tx_rst_n),
       .rvalid_o(dccr_valid_o),
       .rdata_o (dccr_data_o),
-      .rready_i(dccr_ready_i)
+      .rready_i(dccr_ready_i),
+      .rflush_o(dccr_flush_tx)
   );
 
   cpd_async_fifo #(
@@ -561,50 +556,57 @@ module cpd_rx_soh
       .DEPTH_LOG2(DCCM_DEPTH_LOG2)
   ) u_dccm_fifo (
       .wclk    (clk),
-      .wrst_n  (cdc_rx_rst_n),
+      .wrst_n  (rst_n),
       .wvalid_i(at_dccm),
       .wdata_i (beat_q.data),
       .wready_o(dccm_room),
+      .wflush_o(dccm_flush_rx),
       .rclk    (tx_clk),
-      .rrst_n  (cdc_tx_rst_n),
+      .rrst_n  (tx_rst_n),
       .rvalid_o(dccm_valid_o),
       .rdata_o (dccm_data_o),
-      .rready_i(dccm_ready_i)
+      .rready_i(dccm_ready_i),
+      .rflush_o(dccm_flush_tx)
   );
 
   // a dropped byte flips a toggle; the DCC bytes are at least three cycles apart, so no flip is lost
-  always_ff @(posedge clk or negedge cdc_rx_rst_n) begin
-    if (!cdc_rx_rst_n) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       dccr_drop_toggle <= 1'b0;
       dccm_drop_toggle <= 1'b0;
     end else begin
-      if (at_dccr && !dccr_room) dccr_drop_toggle <= !dccr_drop_toggle;
-      if (at_dccm && !dccm_room) dccm_drop_toggle <= !dccm_drop_toggle;
+      if (at_dccr && !dccr_room && !dccr_flush_rx) dccr_drop_toggle <= !dccr_drop_toggle;
+      if (at_dccm && !dccm_room && !dccm_flush_rx) dccm_drop_toggle <= !dccm_drop_toggle;
     end
   end
 
   logic [1:0] drop_sync;
-  logic [1:0] drop_sync_q;
+  logic [1:0] drop_seen;
+  logic [1:0] drop_seen_q;
 
   cpd_sync_bits #(
       .WIDTH(2)
   ) u_drop_sync (
       .clk  (tx_clk),
-      .rst_n(cdc_tx_rst_n),
+      .rst_n(tx_rst_n),
       .d_i  ({dccm_drop_toggle, dccr_drop_toggle}),
       .q_o  (drop_sync)
   );
 
-  always_ff @(posedge tx_clk or negedge cdc_tx_rst_n) begin
-    if (!cdc_tx_rst_n) begin
-      drop_sync_q <= '0;
+  // The edge is taken one stage behind the FIFO flush level, so the clear of a toggle by a receive reset
+  // never reads as a drop.
+  always_ff @(posedge tx_clk or negedge tx_rst_n) begin
+    if (!tx_rst_n) begin
+      drop_seen   <= '0;
+      drop_seen_q <= '0;
     end else begin
-      drop_sync_q <= drop_sync;
+      drop_seen   <= drop_sync;
+      drop_seen_q <= drop_seen;
     end
   end
 
-  assign dccr_ovf_o = drop_sync[0] ^ drop_sync_q[0];
-  assign dccm_ovf_o = drop_sync[1] ^ drop_sync_q[1];
+  assign dccr_ovf_o = !dccr_flush_tx && (drop_seen[0] ^ drop_seen_q[0]);
+  assign dccm_ovf_o = !dccm_flush_tx && (drop_seen[1] ^ drop_seen_q[1]);
 
 `ifndef SYNTHESIS
   cpd_rx_beat_t                beat_seen      [BEAT_LAT];
@@ -632,9 +634,9 @@ module cpd_rx_soh
     run_seen[BEAT_LAT-1] |-> beat_o == beat_seen[BEAT_LAT-1]
   );
   a_report_fifo_room :
-  assert property (@(posedge clk) disable iff (!cdc_rx_rst_n) frame_end |-> report_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) frame_end && !report_flush |-> report_ready);
   a_report_known :
-  assert property (@(posedge tx_clk) disable iff (!cdc_tx_rst_n) rpt_valid_o |-> !report_unknown);
+  assert property (@(posedge tx_clk) disable iff (!tx_rst_n) rpt_valid_o |-> !report_unknown);
   a_dcc_spacing :
   assert property (
     @(posedge clk) disable iff (!rst_n)

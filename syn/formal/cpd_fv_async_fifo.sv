@@ -21,8 +21,10 @@ module cpd_fv_async_fifo #(
   logic [WIDTH-1:0] rdata;
   logic             push;
   logic             pop;
+  logic             wflush;
+  logic             rflush;
 
-  // both ends reset together, as every instance does
+  // both ends from one reset, released on each clock
   cpd_rst_sync u_wrst (
       .clk      (wclk),
       .rst_in_n (rst_in_n),
@@ -44,11 +46,13 @@ module cpd_fv_async_fifo #(
       .wvalid_i(wvalid_i),
       .wdata_i (wdata_i),
       .wready_o(wready),
+      .wflush_o(wflush),
       .rclk    (rclk),
       .rrst_n  (rrst_n),
       .rvalid_o(rvalid),
       .rdata_o (rdata),
-      .rready_i(rready_i)
+      .rready_i(rready_i),
+      .rflush_o(rflush)
   );
 
   assign push = wvalid_i && wready;
@@ -101,6 +105,8 @@ module cpd_fv_async_fifo #(
   logic       delivered;
   logic [1:0] waited;
 
+  localparam logic [1:0] VISIBLE = 2'd3;
+
   assign at_head = picked && !delivered && (popped == picked_index);
 
   always_ff @(posedge rclk or negedge rrst_n) begin
@@ -109,7 +115,7 @@ module cpd_fv_async_fifo #(
       waited    <= '0;
     end else begin
       if (pop && at_head) delivered <= 1'b1;
-      if (published && (waited != 2'd2)) waited <= waited + 1'b1;
+      if (published && (waited != VISIBLE)) waited <= waited + 1'b1;
     end
   end
 
@@ -123,11 +129,36 @@ module cpd_fv_async_fifo #(
     if (!started) assume (!rst_in_n);
   end
 
+  // the flush holds are sized for clocks at most 2:1 apart, so neither clock ticks three times alone
+  logic       wclk_q = 1'b0;
+  logic       rclk_q = 1'b0;
+  logic [1:0] w_alone = '0;
+  logic [1:0] r_alone = '0;
+  logic       w_edge;
+  logic       r_edge;
+
+  assign w_edge = wclk && !wclk_q;
+  assign r_edge = rclk && !rclk_q;
+
+  always_ff @(posedge step_clk) begin
+    wclk_q <= wclk;
+    rclk_q <= rclk;
+    if (r_edge) w_alone <= '0;
+    else if (w_edge) w_alone <= w_alone + 1'b1;
+    if (w_edge) r_alone <= '0;
+    else if (r_edge) r_alone <= r_alone + 1'b1;
+  end
+
+  always_comb begin
+    assume (w_alone <= 2'd2);
+    assume (r_alone <= 2'd2);
+  end
+
   // pushed - popped only reads as DEPTH or less when nothing overflowed or underflowed
   always_comb begin
     assert (COUNT_W'(pushed - popped) <= COUNT_W'(DEPTH));
     if (at_head && rvalid) assert (rdata == picked_data);
-    if (picked && !delivered && (waited == 2'd2)) assert (rvalid);
+    if (picked && !delivered && (waited == VISIBLE)) assert (rvalid);
     if (delivered) assert (picked);
   end
 
@@ -142,8 +173,8 @@ module cpd_fv_async_fifo #(
 
   logic [PTR_W-1:0] wptr;
   logic [PTR_W-1:0] rptr;
-  logic [PTR_W-1:0] w_stage[3];
-  logic [PTR_W-1:0] r_stage[3];
+  logic [PTR_W-1:0] w_stage[4];
+  logic [PTR_W-1:0] r_stage[4];
   logic [PTR_W-1:0] ahead;
 
   assign wptr = u_dut.wptr;
@@ -151,9 +182,11 @@ module cpd_fv_async_fifo #(
   assign w_stage[0] = to_bin(u_dut.u_wptr_sync.src_gray);
   assign w_stage[1] = to_bin(u_dut.u_wptr_sync.meta);
   assign w_stage[2] = to_bin(u_dut.u_wptr_sync.sync);
+  assign w_stage[3] = u_dut.wptr_in_r;
   assign r_stage[0] = to_bin(u_dut.u_rptr_sync.src_gray);
   assign r_stage[1] = to_bin(u_dut.u_rptr_sync.meta);
   assign r_stage[2] = to_bin(u_dut.u_rptr_sync.sync);
+  assign r_stage[3] = u_dut.rptr_in_w;
   assign ahead = PTR_W'(picked_index - popped);
 
   always_comb begin
@@ -161,17 +194,20 @@ module cpd_fv_async_fifo #(
     assert (PTR_W'(popped) == rptr);
     assert (PTR_W'(wptr - w_stage[0]) <= PTR_W'(wptr - w_stage[1]));
     assert (PTR_W'(wptr - w_stage[1]) <= PTR_W'(wptr - w_stage[2]));
-    assert (PTR_W'(wptr - w_stage[2]) <= PTR_W'(wptr - rptr));
+    assert (PTR_W'(wptr - w_stage[2]) <= PTR_W'(wptr - w_stage[3]));
+    assert (PTR_W'(wptr - w_stage[3]) <= PTR_W'(wptr - rptr));
     assert (PTR_W'(wptr - rptr) <= PTR_W'(wptr - r_stage[0]));
     assert (PTR_W'(wptr - r_stage[0]) <= PTR_W'(wptr - r_stage[1]));
     assert (PTR_W'(wptr - r_stage[1]) <= PTR_W'(wptr - r_stage[2]));
-    assert (PTR_W'(wptr - r_stage[2]) <= PTR_W'(DEPTH));
+    assert (PTR_W'(wptr - r_stage[2]) <= PTR_W'(wptr - r_stage[3]));
+    assert (PTR_W'(wptr - r_stage[3]) <= PTR_W'(DEPTH));
     if (picked && !delivered) begin
       assert (u_dut.mem[DEPTH_LOG2'(picked_index)] == picked_data);
       assert (ahead < PTR_W'(wptr - rptr));
       if (published) assert (ahead < PTR_W'(w_stage[0] - rptr));
       if (waited != 2'd0) assert (ahead < PTR_W'(w_stage[1] - rptr));
-      if (waited == 2'd2) assert (ahead < PTR_W'(w_stage[2] - rptr));
+      if (waited >= 2'd2) assert (ahead < PTR_W'(w_stage[2] - rptr));
+      if (waited == VISIBLE) assert (ahead < PTR_W'(w_stage[3] - rptr));
     end
     if (!picked) begin
       assert (!published);
@@ -194,7 +230,7 @@ module cpd_fv_async_fifo #(
   assert property (@(posedge rclk) disable iff (!rrst_n) pop && picked && !delivered |-> popped != picked_index || rdata == picked_data);
 
   a_tracked_visible :
-  assert property (@(posedge rclk) disable iff (!rrst_n) picked && !delivered && waited == 2'd2 |-> rvalid);
+  assert property (@(posedge rclk) disable iff (!rrst_n) picked && !delivered && waited == VISIBLE |-> rvalid);
 
   a_no_early_delivery :
   assert property (@(posedge rclk) disable iff (!rrst_n) $rose(delivered) |-> $past(picked));

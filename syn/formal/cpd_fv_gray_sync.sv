@@ -35,6 +35,7 @@ module cpd_fv_gray_sync #(
       .src_clk  (src_clk),
       .src_rst_n(src_rst_n),
       .src_bin_i(source),
+      .src_jump_i(1'b0),
       .dst_clk  (dst_clk),
       .dst_rst_n(dst_rst_n),
       .dst_bin_o(dest)

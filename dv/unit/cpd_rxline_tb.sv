@@ -34,7 +34,8 @@ module cpd_rxline_tb
     output logic [ 31:0] dccm_count,
     output logic [ 31:0] dccr_ovf_count,
     output logic [ 31:0] dccm_ovf_count,
-    output logic         dcc_valid_in_reset
+    output logic         dcc_valid_in_reset,
+    output logic [ 31:0] off_edge_count
 );
 
   localparam int unsigned MEM_DEPTH = 1 << 20;
@@ -222,10 +223,51 @@ module cpd_rxline_tb
       if (dccm_valid && dccm_ready) dccm_count <= dccm_count + 1;
       if (dccr_ovf) dccr_ovf_count <= dccr_ovf_count + 1;
       if (dccm_ovf) dccm_ovf_count <= dccm_ovf_count + 1;
-      if ((!rx_rst_sync_n || !tx_rst_sync_n) && (dccr_valid || dccm_valid || rpt_valid)) begin
+      if ((rx_reset_edges == 2'd3 || !tx_rst_sync_n) && (dccr_valid || dccm_valid || rpt_valid)) begin
         dcc_valid_in_reset <= 1'b1;
       end
     end
+  end
+
+  // transmit edges at which the receive reset was seen low, counted to three
+  logic [1:0] rx_reset_edges;
+
+  always_ff @(posedge tx_clk or negedge tb_rst_n) begin
+    if (!tb_rst_n) begin
+      rx_reset_edges <= '0;
+    end else if (rx_rst_sync_n) begin
+      rx_reset_edges <= '0;
+    end else if (rx_reset_edges != 2'd3) begin
+      rx_reset_edges <= rx_reset_edges + 2'd1;
+    end
+  end
+
+  // Outside the transmit reset, the transmit-side outputs may change only in the time step of a tx_clk
+  // edge. A change at any other instant is a clear from another domain, which hardware would show as a
+  // partly cleared state.
+  realtime tx_edge_at;
+  logic    tx_side_live;
+
+  assign tx_side_live = tb_rst_n && tx_rst_sync_n;
+
+  always @(posedge tx_clk) tx_edge_at = $realtime;
+
+  initial off_edge_count = '0;
+
+  always @(rpt_valid or dccr_valid or dccm_valid or dccr_ovf or dccm_ovf) begin
+    if (tx_side_live && ($realtime != tx_edge_at)) off_edge_count = off_edge_count + 1;
+  end
+
+  always @(rpt) begin
+    if (tx_side_live && rpt_valid && ($realtime != tx_edge_at)) off_edge_count = off_edge_count + 1;
+  end
+
+  always @(dccr_data) begin
+    if (tx_side_live && dccr_valid && ($realtime != tx_edge_at)) off_edge_count = off_edge_count + 1;
+  end
+
+  always @(dccm_data) begin
+    if (tx_side_live && dccm_valid && ($realtime != tx_edge_at)) off_edge_count = off_edge_count + 1;
   end
 
   always_ff @(posedge tx_clk) begin

@@ -10,10 +10,10 @@ sys.path.insert(0, str(HERE))
 sys.path.insert(0, str(HERE.parent))
 
 import cocotb  # noqa: E402
-from cocotb.triggers import RisingEdge  # noqa: E402
+from cocotb.triggers import RisingEdge, Timer  # noqa: E402
 
 from model import section as model  # noqa: E402
-from rxline_bench import PUBLIC, Bench, build_n, check_alignment, find_latency  # noqa: E402
+from rxline_bench import PUBLIC, TX_PERIOD_PS, Bench, build_n, check_alignment, find_latency  # noqa: E402
 
 
 class Line:
@@ -658,6 +658,59 @@ async def reset_each_domain(dut):
     gaps = [i for i, s in enumerate(steps) if s != 1]
     assert len(gaps) == 1 and gaps[0] == after_rx - 1, f"breaks in the DCCR run at {gaps}"
     assert got[0] >= held_before, "a byte held before the receive reset came out after it"
+
+
+@cocotb.test()
+async def receive_reset_inside_tx_period(dut):
+    """Receive resets at instants inside a tx_clk period change the transmit-side outputs only on tx_clk edges."""
+    n = build_n()
+    frames = 36
+    line = Line(n, frames, seed=29)
+    bench = Bench(dut)
+    data = line.stream.line_bytes()
+    await bench.start(ready_mode=1)
+    await bench.load(data)
+    await bench.play()
+    await bench.rx_cycles(6 * line.frame_len)
+
+    # mid-frame, so no report is in flight when the reset is seen, and with DCC bytes waiting
+    fractions = (0.13, 0.37, 0.5, 0.71, 0.93)
+    for fraction in fractions:
+        dut.ready_mode.value = 2
+        await bench.rx_cycles(line.frame_len // 2)
+        assert dut.u_soh.dccr_valid_o.value == 1 and dut.u_soh.dccm_valid_o.value == 1
+        await RisingEdge(dut.tx_clk)
+        await Timer(int(fraction * TX_PERIOD_PS), unit="ps")
+        dut.rx_rst_n.value = 0
+        await bench.rx_cycles(40)
+        dut.ready_mode.value = 1
+        dut.rx_rst_n.value = 1
+        await bench.rx_cycles(4 * line.frame_len + line.frame_len // 2)
+    await bench.rx_cycles(len(data) - (6 + 5 * len(fractions)) * line.frame_len - line.frame_len // 2)
+    bench.stop_rx_clock()
+    await bench.tx_cycles(400)
+    cap = await bench.dump()
+    counts = bench.counts()
+
+    moved = int(dut.off_edge_count.value)
+    assert moved == 0, f"{moved} transmit-side output changes away from a tx_clk edge"
+    assert int(dut.dcc_valid_in_reset.value) == 0, "a byte or report offered from the fourth tx_clk edge of a reset"
+    assert counts["dccr_ovf"] == 0 and counts["dccm_ovf"] == 0, f"overflow counted: {counts}"
+
+    # every frame end the framer passed on gives exactly one report
+    ends = int(np.sum((cap.valid == 1) & (cap.fs == 1)))
+    assert counts["rpt"] == ends, f"{counts['rpt']} reports for {ends} frame ends"
+
+    # DCC bytes count up by one, so a reset may only skip bytes forward, never repeat or reorder them
+    for name in ("dccr", "dccm"):
+        got = model.read_hex(f"{name}.hex")
+        steps = [(b - a) & 0xFF for a, b in zip(got, got[1:])]
+        breaks = [s for s in steps if s != 1]
+        assert len(got) > 10 * 3 * (1 if name == "dccr" else 3), f"{len(got)} {name} bytes"
+        assert all(1 < s < 0x80 for s in breaks), f"{name} run breaks by {breaks}"
+        assert len(breaks) <= len(fractions), f"{name}: {len(breaks)} breaks for {len(fractions)} resets"
+    dut._log.info(f"{len(fractions)} receive resets: {counts['rpt']} reports, {counts['dccr']} DCCR and "
+                  f"{counts['dccm']} DCCM bytes")
 
 
 async def watch_dead(dut, cycles, level):

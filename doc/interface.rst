@@ -435,6 +435,30 @@ Resets
 No port accepts a transfer while the logic behind it is in reset. The first APB access may start in the
 first cycle after ``tx_rst_n`` rises and completes once the synchronized reset has released.
 
+A reset clears asynchronously only the flops of its own domain. It reaches the other domains as a level
+synchronized to their clocks, which first masks the outputs that cross and then clears them at clock edges.
+The margins below hold because the three clocks have the same nominal frequency. They also hold for clocks
+that are up to 2:1 apart.
+
+On a receive reset the transmit side of that line sees the following. Edges are counted from the first
+``tx_clk`` edge after the receive reset asserts.
+
+* The DCC ``valid`` outputs fall without a transfer at edge 2 or 3, so they are low when sampled at
+  edge 4 and later. Until they fall, ``data`` holds, and a transfer at edges 1 to 3 is an ordinary
+  transfer. Every byte still held after that is discarded, and no overflow pulse is produced.
+* A frame report that reaches the transmit side before the outputs fall is delivered once. One that does
+  not is discarded, which can only happen to the report of a frame that ended within four ``tx_clk``
+  cycles before the reset. No report is delivered twice, and the frame in which the reset asserts gives
+  no report.
+* LOS is seen at the same edges, so MS-RDI, AU-AIS and MSP SF follow as for a line with LOS.
+* The DCC outputs and the report strobe stay low until two ``tx_clk`` edges after the synchronized receive
+  reset has released. Bytes and reports then come only from frames received after the reset.
+
+On a transmit reset the DCC and report FIFOs discard what they hold. Each receive domain stops writing to
+them for 12 of its own cycles after the transmit reset releases, and the bytes it drops meanwhile are
+not counted as overflow. A commit that a receive domain has captured but not yet applied when it sees the
+transmit reset is discarded, and the receive configuration stays as it was.
+
 Targets
 -------
 

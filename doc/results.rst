@@ -1077,6 +1077,18 @@ built, or a weakness found by a test, a review or reasoning.
 
    * - Area
      - Issue
+   * - Resets
+     - The ``async_fifo`` and ``cfg_cdc`` prove tasks fail since each FIFO side takes only its own reset.
+       Their harnesses count a word as lost only when it is popped, and do not yet model the discard that
+       the read-side flush makes, nor the discard of a staged commit on a transmit reset.
+   * - Resets
+     - The flush of ``cpd_async_fifo`` relies on the two clocks being at most 2:1 apart. A write side
+       whose clock is faster could push while the read side is still catching up, and the word would be
+       discarded.
+   * - Resets
+     - In ``cpd_hopp`` the write pointers and slot flags cross in two flops, as the receive reset level does.
+       If the level resolves a cycle late, the transmit side can read one pointer sampled during the
+       receive clear before LOS masks it, and count a false slip.
    * - MSP
      - Every MSP switch is a hit of about 5.5 frames on the E1s of the moved VC-4s, even between two healthy
        lines. No bit is repeated only while the new line's copy lags by less than 5 frames (1,280 UI), and a

@@ -276,9 +276,19 @@ Received DCC
 D1 to D3 (row 2) go to the DCCR FIFO and D4 to D12 (rows 5 to 7), at columns 0, 3N and 6N, go to the DCCM
 FIFO, in line order, descrambled, while ``beat_i`` is valid and LOF is clear. The FIFOs are asynchronous, 32
 bytes for DCCR and 64 bytes for DCCM. A byte that finds its FIFO full is dropped and pulses the overflow
-output once. Both ends of the three FIFOs, and the overflow signalling, are reset when either the receive or
-the transmit reset is asserted, so a reset on either side empties them and no byte from before the reset
-is offered afterwards.
+output once.
+
+Each side of the three FIFOs (``cpd_async_fifo``) takes only its own domain's reset. The other domain's
+reset reaches it through ``cpd_rst_level`` as a level on its own clock. On the read side the level drops
+``rvalid_o`` in the cycle it is seen, and at the following edges the read pointer is set to the write
+pointer, which empties the FIFO whichever side was reset. The write side refuses pushes while its level is
+high, and such a refused byte does not flip the overflow toggle. The level on the write side is held for
+10 cycles after the transmit reset has been seen to release, and on the read side for 2, so no push can
+land while the read side is still catching up. Each crossing pointer passes one more flop than the level,
+so a pointer value sampled while the other side clears it is always masked. The overflow edge is taken
+one flop behind as well and masked by the same level. The transmit side of the line therefore sees a
+receive reset as described under Resets in the interface document, and no byte from before a reset on
+either side is offered afterwards.
 
 Clock activity
 --------------
@@ -375,6 +385,11 @@ random initial state (``pytest dv/unit/test_rx_framer.py dv/unit/test_rx_soh.py 
    * - ``dcc_overflow``
      - 1
      - Drop count equals the bytes offered to a full FIFO, the kept bytes drain in order
+   * - ``receive_reset_inside_tx_period``
+     - 1
+     - Five receive resets at 0.13 to 0.93 of a ``tx_clk`` period with DCC bytes waiting. No transmit-side
+       output changes away from a ``tx_clk`` edge, nothing is offered from the fourth edge of a reset, one
+       report per frame end, DCC runs only skip forward and no overflow is counted
    * - ``reset_each_domain``
      - 1
      - Receive reset and transmit reset alone with DCC bytes waiting, outputs idle in and right after reset

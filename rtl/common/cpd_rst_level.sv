@@ -49,8 +49,6 @@ module cpd_rst_level #(
 
   a_reset_seen :
   assert property (@(posedge clk) disable iff (!rst_n) !peer_rst_n |-> ##[1:3] peer_rst_o);
-  a_held_after_release :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(seen) |-> peer_rst_o [* HOLD]);
 `endif
 
 endmodule

@@ -531,12 +531,14 @@ Receive-domain copy
 ``cpd_cfg_cdc`` keeps each receive domain's own copy. When the domain leaves reset it waits three cycles of
 its own clock for the toggle synchronizer to settle and then loads the current snapshot at once. After
 that, a change of the synchronized toggle captures the snapshot into a staging register, and the staged copy
-is applied on the clock edge after the next receive frame start (``rx_fs``). ``tx_rst_n`` reaches the
-receive domain only as a level from ``cpd_rst_level``. While that level is high, and for two cycles after
-it falls, the toggle is ignored, the last-seen value follows the synchronized toggle and a staged copy is
-discarded. A transmit reset clears the toggle, and that change can be captured one cycle before the level
-is seen, so the discard keeps such a capture from ever being applied. A transmit reset alone therefore leaves the receive configuration
-unchanged until the first commit after it, whatever the number of commits before it. A receive reset alone
+is applied on the clock edge after the first receive frame start (``rx_fs``) that comes at least three
+cycles after the capture. ``tx_rst_n`` reaches the receive domain only as a level from ``cpd_rst_level``.
+While that level is high, and for two cycles after it falls, the toggle is ignored, the last-seen value
+follows the synchronized toggle and a staged copy is discarded. A transmit reset clears the toggle and the
+snapshot, and a capture made during that clear can come up to two cycles before the level is seen. The
+three-cycle wait lets the level discard such a capture before it can be applied. A transmit reset alone
+therefore leaves the receive configuration unchanged until the first commit after it, whatever the number
+of commits before it. A receive reset alone
 returns the receive copy to the current active configuration, also whatever the commit history.
 
 Indirect table access

@@ -18,6 +18,7 @@ module cpd_cfg_cdc
   logic     [1:0] settle;
   logic           running;
   logic           staged;
+  logic     [1:0] young;
   cpd_cfg_t       stage_cfg;
   logic           capture;
   logic           apply;
@@ -41,10 +42,11 @@ module cpd_cfg_cdc
       .q_o  (toggle_sync)
   );
 
-  // A transmit reset clears the toggle, which can reach the capture a cycle before the level does. The
-  // level then discards the staged copy before any frame start can apply it.
+  // A transmit reset clears the toggle and the snapshot, and the level can be seen up to two edges after a
+  // capture made during that clear. A staged copy is therefore held for two edges before it may be applied,
+  // so the level discards it first.
   assign capture = running && !tx_in_reset && (toggle_sync != toggle_seen);
-  assign apply   = running && staged && rx_fs && !capture && !tx_in_reset;
+  assign apply   = running && staged && (young == '0) && rx_fs && !capture && !tx_in_reset;
 
   // start-up, then staged updates applied at frame start
   always_ff @(posedge rx_clk or negedge rx_rst_n) begin
@@ -53,6 +55,7 @@ module cpd_cfg_cdc
       running     <= 1'b0;
       toggle_seen <= 1'b0;
       staged      <= 1'b0;
+      young       <= '0;
     end else if (!running) begin
       settle <= settle + 1'b1;
       if (settle == 2'(SETTLE_CYCLES - 1)) begin
@@ -68,6 +71,7 @@ module cpd_cfg_cdc
       end else if (capture) begin
         staged <= 1'b1;
       end
+      young <= capture ? '1 : (young >> 1);
     end
   end
 

@@ -11,10 +11,10 @@ module cpd_fv_cfg_cdc
     input logic rx_fs_i
 );
 
-  localparam int unsigned SYNC_EDGES = 3;
+  localparam int unsigned SYNC_EDGES = 5;
   localparam int unsigned SETTLE_EDGES = 3;
   localparam int unsigned TX_RESET_EDGES = 6;
-  localparam logic [2:0] GAP_DONE = 3'd4;
+  localparam logic [2:0] GAP_DONE = 3'd6;
 
   logic     tx_rst_n;
   logic     rx_rst_n;
@@ -117,7 +117,7 @@ module cpd_fv_cfg_cdc
     end
   end
 
-  // progress of the last toggle change, done after three receive edges and then a frame start
+  // progress of the last toggle change, done after five receive edges and then a frame start
   logic       toggle_ref;
   logic [2:0] gap;
   logic       settled;

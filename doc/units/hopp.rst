@@ -10,7 +10,10 @@ fill, so the receive and transmit clocks may differ by the plesiochronous offset
 
 The unit is split into ``cpd_hopp_rx`` (interpreter and store writer), ``cpd_hopp_tx`` (pointer generator and
 store reader) and ``cpd_hopp_pos`` (position decode shared by both). ``cpd_hopp`` holds the store, one
-Gray-coded write pointer crossing per slot and a two-flop crossing of the per-slot reports.
+Gray-coded write pointer crossing per slot and a crossing of the per-slot reports. Both crossings have two
+synchronizer flops and one more flop in the transmit domain. The receive reset reaches ``line_fail_i`` as a
+level through two synchronizer flops, so a pointer or report sampled while that reset clears it is never
+used before the level masks it.
 
 Ports
 -----
@@ -238,7 +241,7 @@ In NORM, a byte with the J1 flag that is due at a position whose label is not (0
 unit of that position, and an NDF becomes pending. When that position is not the first byte of its unit, the
 byte is held and the positions until the next unit carry no VC-4 byte (``pl = 0``). A byte with the
 discard flag is read at its VC-4 position like any other, and the position carries no VC-4 byte. A store
-that reaches a fill of 1 or less, 61 or more, or an invalid fill at any visit sends the slot back to HUNT
+that reaches a fill of 1 or less, 59 or more, or an invalid fill at any visit sends the slot back to HUNT
 at the centre fill. That case also pulses ``slip_o`` when the slot was in NORM. It cannot occur while the
 offset is within what one adjustment every 4 frames absorbs (about 320 ppm).
 

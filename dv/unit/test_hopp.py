@@ -580,10 +580,12 @@ async def adjustments_receive_fast(dut):
 async def slip_run(dut, ppm):
     bench = await drift_run(dut, ppm, 45 if N == 1 else 15)
     slips = bench.slip_log[bench.tx_frame]
+    settled = bench.slip_log[bench.tx_frame - 1]
     r = bench.readers[0]
     jumps = [j for j in r.jumps if j[1] is not None]
     assert slips[0] >= (2 if N == 1 else 1), f"expected store slips, counted {slips[0]}"
-    assert len(jumps) == slips[0], f"{slips[0]} slips counted, {len(jumps)} jumps seen {jumps}"
+    # a slip counted in the last frame may not have reached the output yet
+    assert settled[0] <= len(jumps) <= slips[0], f"{slips[0]} slips counted, {len(jumps)} jumps seen {jumps}"
     step = SLIP_BYTES if ppm > 0 else -SLIP_BYTES
     for frame, before, after in jumps:
         assert after - before == step, f"slip in frame {frame} moved {after - before} bytes"

@@ -28,9 +28,12 @@ module cpd_hopp
   logic [RAM_AW-1:0]       raddr;
   logic [WORD_W-1:0]       rdata;
   logic [     N-1:0][AW:0] wptr_rx;
+  logic [     N-1:0][AW:0] wptr_rx_sync;
   logic [     N-1:0][AW:0] wptr_tx;
   logic [     N-1:0]       ok_rx;
   logic [     N-1:0]       conc_rx;
+  logic [     N-1:0]       ok_sync;
+  logic [     N-1:0]       conc_sync;
   logic [     N-1:0]       ok_tx;
   logic [     N-1:0]       conc_tx;
 
@@ -79,7 +82,7 @@ module cpd_hopp
         .src_jump_i(1'b0),
         .dst_clk  (tx_clk),
         .dst_rst_n(tx_rst_n),
-        .dst_bin_o(wptr_tx[s])
+        .dst_bin_o(wptr_rx_sync[s])
     );
   end
 
@@ -89,8 +92,22 @@ module cpd_hopp
       .clk  (tx_clk),
       .rst_n(tx_rst_n),
       .d_i  ({conc_rx, ok_rx}),
-      .q_o  ({conc_tx, ok_tx})
+      .q_o  ({conc_sync, ok_sync})
   );
+
+  // One flop more than the receive reset level in line_fail_i, so a pointer or flag sampled while the
+  // receive reset clears it reaches the read side no earlier than the level that masks it.
+  always_ff @(posedge tx_clk or negedge tx_rst_n) begin
+    if (!tx_rst_n) begin
+      wptr_tx <= '0;
+      ok_tx   <= '0;
+      conc_tx <= '0;
+    end else begin
+      wptr_tx <= wptr_rx_sync;
+      ok_tx   <= ok_sync;
+      conc_tx <= conc_sync;
+    end
+  end
 
   cpd_hopp_tx #(
       .AW    (AW),

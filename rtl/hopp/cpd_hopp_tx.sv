@@ -34,7 +34,7 @@ module cpd_hopp_tx
   localparam int unsigned CENTRE = DEPTH / 2;
   localparam int unsigned FILL_SLACK = 8;
   localparam int unsigned UNDER = 1;
-  localparam int unsigned OVER = DEPTH - 3;
+  localparam int unsigned OVER = DEPTH - 5;
   localparam int unsigned SLIP_LOW = CENTRE - 16;
   localparam int unsigned SLIP_HIGH = CENTRE + 16;
   localparam int unsigned JUST_LOW = CENTRE - 3;

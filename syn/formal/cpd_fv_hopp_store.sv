@@ -29,6 +29,7 @@ module cpd_fv_hopp_store
 
   logic                       rx_rst_n;
   logic                       tx_rst_n;
+  wptr_t                      wptr_sync;
   wptr_t                      wptr_tx;
   logic                       re;
   logic         [     AW-1:0] raddr;
@@ -105,8 +106,16 @@ module cpd_fv_hopp_store
       .src_jump_i(1'b0),
       .dst_clk  (tx_clk),
       .dst_rst_n(tx_rst_n),
-      .dst_bin_o(wptr_tx)
+      .dst_bin_o(wptr_sync)
   );
+
+  always_ff @(posedge tx_clk or negedge tx_rst_n) begin
+    if (!tx_rst_n) begin
+      wptr_tx <= '0;
+    end else begin
+      wptr_tx <= wptr_sync;
+    end
+  end
 
   // the data bits between the mark and the flags are not stored
   cpd_hopp_tx #(
@@ -262,6 +271,7 @@ module cpd_fv_hopp_store
   logic [1:0] tx_seen = '0;
   logic [1:0] tx_before = '0;
   logic [1:0] rx_before = '0;
+  logic [1:0] rx_earlier = '0;
   logic [1:0] tx_since;
   logic [1:0] rx_since;
 
@@ -279,8 +289,9 @@ module cpd_fv_hopp_store
 
   always_ff @(posedge tx_clk) begin
     tx_count  <= tx_count + 1'b1;
-    rx_seen   <= rx_count;
-    rx_before <= rx_since;
+    rx_seen    <= rx_count;
+    rx_before  <= rx_since;
+    rx_earlier <= rx_before;
   end
 
   // a clock has at most two edges between two edges of the other, and at most three in two
@@ -404,7 +415,7 @@ module cpd_fv_hopp_store
 
   logic  [1:0] tx_up;
   wptr_t       done;
-  wptr_t       stage     [3];
+  wptr_t       stage     [4];
   wptr_t       rd;
   wptr_t       at_a;
   wptr_t       at_b;
@@ -414,13 +425,14 @@ module cpd_fv_hopp_store
 
   always_ff @(posedge tx_clk or negedge tx_rst_n) begin
     if (!tx_rst_n) tx_up <= '0;
-    else if (tx_up != 2'd2) tx_up <= tx_up + 1'b1;
+    else if (tx_up != 2'd3) tx_up <= tx_up + 1'b1;
   end
 
   assign done     = wr_q - wptr_t'(we_q);
   assign stage[0] = to_bin(u_wptr_sync.src_gray);
   assign stage[1] = to_bin(u_wptr_sync.meta);
   assign stage[2] = to_bin(u_wptr_sync.sync);
+  assign stage[3] = wptr_tx;
   assign rd       = u_tx.st_q[0].rd;
   assign reading  = u_tx.st_q[0].mode[1];
 
@@ -441,6 +453,8 @@ module cpd_fv_hopp_store
   // clock history and write side
   always_comb begin
     assert (rx_before <= 2'd2);
+    assert (rx_earlier <= 2'd2);
+    assert (3'(rx_before) + 3'(rx_earlier) <= 3'd3);
     assert (tx_before <= 2'd2);
     if (rx_rst_n) begin
       assert (u_rx_rst.stage[0]);
@@ -451,7 +465,7 @@ module cpd_fv_hopp_store
       if (picked && (written != '1)) assert (done == picked_index + wptr_t'(1) + written);
     end else begin
       assert ((wr_q == '0) && !we_q && (u_wptr_sync.src_gray == '0));
-      assert ((u_wptr_sync.meta == '0) && (u_wptr_sync.sync == '0) && (rd == '0) && !reading);
+      assert ((u_wptr_sync.meta == '0) && (u_wptr_sync.sync == '0) && (wptr_tx == '0) && (rd == '0) && !reading);
     end
   end
 
@@ -484,13 +498,18 @@ module cpd_fv_hopp_store
   // crossing and read pointer
   always_comb begin
     if (tx_rst_n && (tx_up != 2'd0)) assert (wptr_t'(done - stage[1]) <= wptr_t'(rx_since));
-    if (tx_rst_n && (tx_up == 2'd2)) begin
+    if (tx_rst_n && (tx_up >= 2'd2)) begin
       assert (wptr_t'(done - stage[2]) <= wptr_t'(rx_since) + wptr_t'(rx_before));
       assert (wptr_t'(done - stage[1]) <= wptr_t'(done - stage[2]));
       assert (wptr_t'(stage[1] - stage[2]) <= wptr_t'(rx_before));
+    end
+    if (tx_rst_n && (tx_up == 2'd3)) begin
+      assert (wptr_t'(done - stage[3]) <= wptr_t'(rx_since) + wptr_t'(rx_before) + wptr_t'(rx_earlier));
+      assert (wptr_t'(done - stage[2]) <= wptr_t'(done - stage[3]));
+      assert (wptr_t'(stage[2] - stage[3]) <= wptr_t'(rx_earlier));
       if (reading) begin
-        assert (wptr_t'(stage[2] - rd) >= wptr_t'(2));
-        assert (wptr_t'(stage[2] - rd) <= wptr_t'(62));
+        assert (wptr_t'(stage[3] - rd) >= wptr_t'(2));
+        assert (wptr_t'(stage[3] - rd) <= wptr_t'(60));
         assert (u_store.rdata_q[1:0] == head_mark);
         if (head_mark != MARK_NONE) assert (!u_store.rdata_q[3]);
       end
@@ -498,9 +517,9 @@ module cpd_fv_hopp_store
     if (tx_rst_n) begin
       assert (u_tx.s1_q.pos.slot == '0);
       assert (u_tx.rehunt_q == '0);
-      assert (tx_up != 2'd3);
-      if (reading) assert (tx_up == 2'd2);
-      if (tx_up != 2'd2) assert ((u_wptr_sync.sync == '0) && (rd == '0) && !reading);
+      if (reading) assert (tx_up == 2'd3);
+      if (tx_up != 2'd3) assert ((wptr_tx == '0) && (rd == '0) && !reading);
+      if (tx_up <= 2'd1) assert (u_wptr_sync.sync == '0);
       if (tx_up == 2'd0) begin
         assert ((u_wptr_sync.meta == '0) && ais_q && (u_tx.st_q[0].mode == 2'd0));
         assert (!u_tx.st_q[0].live && !after_a && !repeating);

@@ -7,9 +7,11 @@ module cpd_rst_level #(
     output logic peer_rst_o
 );
 
-  logic            caught;
-  logic            seen;
-  logic [HOLD-1:0] tail;
+  localparam int unsigned HOLD_W = $clog2(HOLD + 1);
+
+  logic              caught;
+  logic              seen;
+  logic [HOLD_W-1:0] hold_left;
 
   // The catch flop is set by the other domain's reset and feeds only the synchronizer. It clears once the
   // synchronized level is high, so a reset pulse shorter than a cycle of clk is never missed.
@@ -34,13 +36,15 @@ module cpd_rst_level #(
   // stretch past the release
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tail <= '1;
-    end else begin
-      tail <= {tail[HOLD-2:0], seen};
+      hold_left <= HOLD_W'(HOLD);
+    end else if (seen) begin
+      hold_left <= HOLD_W'(HOLD);
+    end else if (hold_left != '0) begin
+      hold_left <= hold_left - 1'b1;
     end
   end
 
-  assign peer_rst_o = seen || (|tail);
+  assign peer_rst_o = seen || (hold_left != '0);
 
 `ifndef SYNTHESIS
   if (HOLD < 2) begin : g_hold_check

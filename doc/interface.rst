@@ -454,9 +454,11 @@ On a receive reset the transmit side of that line sees the following. Edges are 
 * The DCC outputs and the report strobe stay low until two ``tx_clk`` edges after the synchronized receive
   reset has released. Bytes and reports then come only from frames received after the reset.
 
-On a transmit reset the DCC and report FIFOs discard what they hold. Each receive domain stops writing to
-them for 12 of its own cycles after the transmit reset releases, and the bytes it drops meanwhile are
-not counted as overflow. A commit that a receive domain has captured but not yet applied when it sees the
+On a transmit reset the DCC and report FIFOs discard what they hold. A byte or report written in the
+receive cycle before the transmit reset asserts, or before the receive domain has seen it (at most three
+cycles), can instead be delivered after the reset. Each receive domain stops writing to the FIFOs until
+12 of its own cycles after the transmit reset releases, and the bytes it drops meanwhile are not counted
+as overflow. A commit that a receive domain has captured but not yet applied when it sees the
 transmit reset is discarded, and the receive configuration stays as it was.
 
 Targets

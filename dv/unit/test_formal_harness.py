@@ -70,7 +70,7 @@ async def fifo_writer(dut, rng, load):
         await FallingEdge(dut.wclk)
         dut.wvalid_i.value = int(rng.random() < load[0])
         dut.wdata_i.value = rng.getrandbits(len(dut.wdata_i))
-        dut.pick_i.value = int(rng.random() < 0.03)
+        dut.pick_i.value = int(rng.random() < load[2])
 
 
 async def fifo_reader(dut, rng, load):
@@ -82,33 +82,57 @@ async def fifo_reader(dut, rng, load):
 @cocotb.test()
 async def async_fifo(dut):
     rng = random.Random(23)
-    for name in ("wvalid_i", "wdata_i", "rready_i", "pick_i"):
+    for name in ("wvalid_i", "wdata_i", "rready_i", "pick_i", "rearm_i"):
         getattr(dut, name).value = 0
     dut.wclk.value = 0
     dut.rclk.value = 0
-    await power_on(dut.rst_in_n)
+    dut.rrst_in_n.value = 0
+    await power_on(dut.wrst_in_n)
     Clock(dut.wclk, 10.0, unit="ns").start()
     Clock(dut.rclk, 10.37, unit="ns").start()
-    await Timer(39_503, unit="ps")
-    dut.rst_in_n.value = 1
 
     delivered = [0]
+    discarded = [0]
     cocotb.start_soon(count_rises(dut.delivered, dut.rclk, delivered))
-    load = [0.5, 0.5]
+    cocotb.start_soon(count_rises(dut.gone, dut.rclk, discarded))
+    load = [0.5, 0.5, 0.0]
     cocotb.start_soon(fifo_writer(dut, rng, load))
     cocotb.start_soon(fifo_reader(dut, rng, load))
 
-    # fast writer, slow reader, then the other way round, each with resets in mid-traffic
+    # Each round rearms the tracking with both sides in reset, runs traffic, picks a word in the last few
+    # cycles before a reset of one side, both sides or neither, and lets the FIFO drain.
     full = 0
-    for wload, rload in ((0.9, 0.3), (0.3, 0.9), (0.7, 0.7), (1.0, 1.0)):
-        load[0], load[1] = wload, rload
-        for _ in range(600):
+    for round_index in range(48):
+        dut.wrst_in_n.value = 0
+        dut.rrst_in_n.value = 0
+        await ClockCycles(dut.wclk, 3)
+        dut.rearm_i.value = 1
+        await ClockCycles(dut.wclk, 6)
+        dut.rearm_i.value = 0
+        await ClockCycles(dut.wclk, 2)
+        await Timer(1_003, unit="ps")
+        dut.wrst_in_n.value = 1
+        dut.rrst_in_n.value = 1
+        load[0], load[1] = rng.choice(((0.9, 0.3), (0.3, 0.9), (0.7, 0.7), (1.0, 1.0)))
+        for _ in range(rng.randint(60, 200)):
             await RisingEdge(dut.wclk)
-            if int(dut.wrst_n.value) and not int(dut.wready.value):
+            if int(dut.wrst_n.value) and not int(dut.wready.value) and not int(dut.wflush.value):
                 full += 1
-        await reset_pulses(dut.rst_in_n, dut.wclk, 4, rng)
-    dut._log.info("tracked words %d, full cycles %d", delivered[0], full)
-    assert delivered[0] >= 12, f"only {delivered[0]} tracked words delivered"
+        load[2] = 0.5
+        await ClockCycles(dut.wclk, rng.randint(1, 12))
+        load[2] = 0.0
+        sides = ((dut.wrst_in_n,), (dut.rrst_in_n,), (dut.wrst_in_n, dut.rrst_in_n), ())[round_index % 4]
+        await Timer(rng.randint(0, 9) * 1000 + 1, unit="ps")
+        for rst in sides:
+            rst.value = 0
+        await Timer(rng.randint(3, 40) * 1000 + 2 * rng.randint(1, 200), unit="ps")
+        for rst in sides:
+            rst.value = 1
+        load[0], load[1] = 0.5, 1.0
+        await ClockCycles(dut.wclk, 120)
+    dut._log.info("tracked words delivered %d, discarded %d, full cycles %d", delivered[0], discarded[0], full)
+    assert delivered[0] >= 16, f"only {delivered[0]} tracked words delivered"
+    assert discarded[0] >= 8, f"only {discarded[0]} tracked words discarded"
     assert full > 0, "the FIFO never filled"
 
 

@@ -21,6 +21,10 @@ module cpd_async_fifo #(
   localparam int unsigned DEPTH = 1 << DEPTH_LOG2;
   localparam int unsigned PTR_W = DEPTH_LOG2 + 1;
 
+  // The read side ends its flush RFLUSH_HOLD + 3 of its cycles after the write reset releases, and the
+  // write side must not push before then. The holds are checked for clocks up to this ratio apart.
+  localparam int unsigned CLOCK_RATIO = 2;
+
   logic [WIDTH-1:0] mem [DEPTH];
   logic [PTR_W-1:0] wptr;
   logic [PTR_W-1:0] rptr;
@@ -31,8 +35,7 @@ module cpd_async_fifo #(
   logic             push;
   logic             pop;
 
-  // The other side's reset, as a level on each clock. The write side holds longer, so it pushes nothing
-  // until the read side has caught up and its pointer has crossed back, with clocks up to 2:1 apart.
+  // other side's reset as a level
   cpd_rst_level #(
     .HOLD(WFLUSH_HOLD)
   ) u_wflush (
@@ -130,6 +133,10 @@ module cpd_async_fifo #(
   end
 
 `ifndef SYNTHESIS
+  if (WFLUSH_HOLD < CLOCK_RATIO * (RFLUSH_HOLD + 3)) begin : g_hold_check
+    $error("cpd_async_fifo: WFLUSH_HOLD too short for clocks %0d:1 apart", CLOCK_RATIO);
+  end
+
   a_no_overflow: assert property (
     @(posedge wclk) disable iff (!wrst_n || wflush_o) (wptr - rptr_in_w) <= PTR_W'(DEPTH)
   );

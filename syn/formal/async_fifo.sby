@@ -6,7 +6,7 @@ cover
 prove: mode prove
 prove: timeout 900
 cover: mode cover
-cover: depth 40
+cover: depth 48
 multiclock on
 
 [engines]

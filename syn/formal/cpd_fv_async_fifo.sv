@@ -1,39 +1,41 @@
 module cpd_fv_async_fifo #(
-    parameter int unsigned WIDTH = 4,
+    parameter int unsigned WIDTH = 3,
     parameter int unsigned DEPTH_LOG2 = 2
 ) (
     input logic             wclk,
     input logic             rclk,
-    input logic             rst_in_n,
+    input logic             wrst_in_n,
+    input logic             rrst_in_n,
     input logic             wvalid_i,
     input logic [WIDTH-1:0] wdata_i,
     input logic             rready_i,
-    input logic             pick_i
+    input logic             pick_i,
+    input logic             rearm_i
 );
 
-  localparam int unsigned DEPTH = 1 << DEPTH_LOG2;
-  localparam int unsigned COUNT_W = DEPTH_LOG2 + 2;
+  localparam logic [1:0] VISIBLE = 2'd3;
 
   logic             wrst_n;
   logic             rrst_n;
   logic             wready;
   logic             rvalid;
+  logic [WIDTH-1:0] wdata;
   logic [WIDTH-1:0] rdata;
   logic             push;
   logic             pop;
   logic             wflush;
   logic             rflush;
 
-  // both ends from one reset, released on each clock
+  // each side has its own reset
   cpd_rst_sync u_wrst (
       .clk      (wclk),
-      .rst_in_n (rst_in_n),
+      .rst_in_n (wrst_in_n),
       .rst_out_n(wrst_n)
   );
 
   cpd_rst_sync u_rrst (
       .clk      (rclk),
-      .rst_in_n (rst_in_n),
+      .rst_in_n (rrst_in_n),
       .rst_out_n(rrst_n)
   );
 
@@ -44,7 +46,7 @@ module cpd_fv_async_fifo #(
       .wclk    (wclk),
       .wrst_n  (wrst_n),
       .wvalid_i(wvalid_i),
-      .wdata_i (wdata_i),
+      .wdata_i (wdata),
       .wready_o(wready),
       .wflush_o(wflush),
       .rclk    (rclk),
@@ -58,64 +60,123 @@ module cpd_fv_async_fifo #(
   assign push = wvalid_i && wready;
   assign pop  = rvalid && rready_i;
 
-  // transfer counts
-  logic [COUNT_W-1:0] pushed;
-  logic [COUNT_W-1:0] popped;
+  // The tracked word is the first one pushed with pick_i high. Bit 1 marks it and bit 0 marks every word
+  // pushed after it, so a pop tells which side of the tracked word it came from.
+  logic             picked = 1'b0;
+  logic [WIDTH-1:0] picked_data = '0;
+  logic             tracked_push;
 
-  always_ff @(posedge wclk or negedge wrst_n) begin
-    if (!wrst_n) begin
-      pushed <= '0;
-    end else if (push) begin
-      pushed <= pushed + 1'b1;
+  assign wdata = {wdata_i[WIDTH-1:2], pick_i && !picked, picked};
+  assign tracked_push = push && pick_i && !picked;
+
+  // the testbench rearms the tracking while both sides are held in reset
+  always_ff @(posedge wclk) begin
+    if (rearm_i) begin
+      picked <= 1'b0;
+    end else if (tracked_push) begin
+      picked      <= 1'b1;
+      picked_data <= wdata;
     end
   end
 
-  always_ff @(posedge rclk or negedge rrst_n) begin
+  // write edges after the push, so the word's pointer has left the write side
+  logic published = 1'b0;
+
+  always_ff @(posedge wclk) published <= picked && !rearm_i;
+
+  // write edges since the read side left reset, and a push at the first three may go either way
+  logic [1:0] after_read_reset;
+  logic       read_reset_unseen;
+
+  always_ff @(posedge wclk or negedge rrst_n) begin
     if (!rrst_n) begin
-      popped <= '0;
-    end else if (pop) begin
-      popped <= popped + 1'b1;
+      after_read_reset <= '0;
+    end else if (after_read_reset != 2'd3) begin
+      after_read_reset <= after_read_reset + 1'b1;
     end
   end
 
-  // tracked word, the first one pushed with pick_i high
-  logic               picked;
-  logic [COUNT_W-1:0] picked_index;
-  logic [  WIDTH-1:0] picked_data;
-  logic               published;
+  assign read_reset_unseen = (after_read_reset != 2'd3);
 
-  always_ff @(posedge wclk or negedge wrst_n) begin
-    if (!wrst_n) begin
-      picked       <= 1'b0;
-      picked_index <= '0;
-      picked_data  <= '0;
-      published    <= 1'b0;
+  // fate of the tracked word: delivered, discarded by a flush, or either
+  logic delivered = 1'b0;
+  logic gone = 1'b0;
+  logic either = 1'b0;
+  logic write_reset_after = 1'b0;
+  logic [1:0] after_write_reset = '0;
+  logic live;
+  logic pending;
+  logic sure;
+  logic hit_by_read_reset;
+  logic hit_by_write_reset;
+  logic hit;
+  logic flushed;
+
+  // the asynchronous sets look only at live, so they form no loop through gone
+  assign live = picked && !delivered;
+  assign pending = live && !gone;
+  assign sure = pending && !either;
+  assign hit_by_read_reset = live && !rrst_n;
+  assign hit_by_write_reset = live && !wrst_n;
+  assign hit = hit_by_read_reset || hit_by_write_reset;
+  assign flushed = (hit_by_read_reset && published) || (live && (after_write_reset == 2'd3));
+
+  always_ff @(posedge wclk or posedge hit) begin
+    if (hit) begin
+      either <= 1'b1;
+    end else if (rearm_i) begin
+      either <= 1'b0;
+    end else if (tracked_push && read_reset_unseen) begin
+      either <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge rclk or posedge hit_by_write_reset) begin
+    if (hit_by_write_reset) begin
+      write_reset_after <= 1'b1;
+    end else if (rearm_i) begin
+      write_reset_after <= 1'b0;
     end else begin
-      published <= picked;
-      if (push && pick_i && !picked) begin
-        picked       <= 1'b1;
-        picked_index <= pushed;
-        picked_data  <= wdata_i;
-      end
+      write_reset_after <= write_reset_after;
     end
   end
 
-  // read side of the tracked word
-  logic       at_head;
-  logic       delivered;
-  logic [1:0] waited;
+  // read edges since a write reset hit the tracked word, which may still be popped at the first three
+  always_ff @(posedge rclk) begin
+    if (rearm_i) begin
+      after_write_reset <= '0;
+    end else if (write_reset_after && (after_write_reset != 2'd3)) begin
+      after_write_reset <= after_write_reset + 1'b1;
+    end
+  end
 
-  localparam logic [1:0] VISIBLE = 2'd3;
+  // A later word popped first means the tracked one is lost, which only a flush may do
+  always_ff @(posedge rclk or posedge flushed) begin
+    if (flushed) begin
+      gone <= 1'b1;
+    end else if (rearm_i) begin
+      gone <= 1'b0;
+    end else if (pop && rdata[0] && pending) begin
+      gone <= 1'b1;
+    end
+  end
 
-  assign at_head = picked && !delivered && (popped == picked_index);
-
-  always_ff @(posedge rclk or negedge rrst_n) begin
-    if (!rrst_n) begin
+  always_ff @(posedge rclk) begin
+    if (rearm_i) begin
       delivered <= 1'b0;
-      waited    <= '0;
-    end else begin
-      if (pop && at_head) delivered <= 1'b1;
-      if (published && (waited != VISIBLE)) waited <= waited + 1'b1;
+    end else if (pop && rdata[1]) begin
+      delivered <= 1'b1;
+    end
+  end
+
+  // read edges after the pointer has left the write side
+  logic [1:0] waited = '0;
+
+  always_ff @(posedge rclk) begin
+    if (rearm_i) begin
+      waited <= '0;
+    end else if (published && (waited != VISIBLE)) begin
+      waited <= waited + 1'b1;
     end
   end
 
@@ -126,44 +187,47 @@ module cpd_fv_async_fifo #(
   always_ff @(posedge step_clk) started <= 1'b1;
 
   always_comb begin
-    if (!started) assume (!rst_in_n);
+    if (!started) assume (!wrst_in_n && !rrst_in_n);
+    assume (!rearm_i);
   end
 
-  // the flush holds are sized for clocks at most 2:1 apart, so neither clock ticks three times alone
-  logic       wclk_q = 1'b0;
-  logic       rclk_q = 1'b0;
-  logic [1:0] w_alone = '0;
-  logic [1:0] r_alone = '0;
-  logic       w_edge;
-  logic       r_edge;
+  // neither clock ticks three times between two edges of the other, so they are at most 2:1 apart
+  logic [1:0] w_count = '0;
+  logic [1:0] r_count = '0;
+  logic [1:0] w_seen = '0;
+  logic [1:0] r_seen = '0;
+  logic [1:0] w_since;
+  logic [1:0] r_since;
 
-  assign w_edge = wclk && !wclk_q;
-  assign r_edge = rclk && !rclk_q;
+  assign w_since = w_count - w_seen;
+  assign r_since = r_count - r_seen;
 
-  always_ff @(posedge step_clk) begin
-    wclk_q <= wclk;
-    rclk_q <= rclk;
-    if (r_edge) w_alone <= '0;
-    else if (w_edge) w_alone <= w_alone + 1'b1;
-    if (w_edge) r_alone <= '0;
-    else if (r_edge) r_alone <= r_alone + 1'b1;
+  always_ff @(posedge wclk) begin
+    w_count <= w_count + 1'b1;
+    r_seen  <= r_count;
+  end
+
+  always_ff @(posedge rclk) begin
+    r_count <= r_count + 1'b1;
+    w_seen  <= w_count;
   end
 
   always_comb begin
-    assume (w_alone <= 2'd2);
-    assume (r_alone <= 2'd2);
+    assume (w_since <= 2'd2);
+    assume (r_since <= 2'd2);
   end
 
-  // pushed - popped only reads as DEPTH or less when nothing overflowed or underflowed
+  // checks
   always_comb begin
-    assert (COUNT_W'(pushed - popped) <= COUNT_W'(DEPTH));
-    if (at_head && rvalid) assert (rdata == picked_data);
-    if (picked && !delivered && (waited == VISIBLE)) assert (rvalid);
-    if (delivered) assert (picked);
+    if (pop && rdata[1]) assert (pending && (rdata == picked_data));
+    if (pop && rdata[0]) assert (picked && !sure);
+    if (sure && (waited == VISIBLE)) assert (rvalid);
+    if (delivered || gone) assert (picked);
   end
 
-  // internal invariants, proved as well, which let pdr finish in about a minute
+  // internal invariants, proved with the rest, which help pdr to converge
   localparam int unsigned PTR_W = DEPTH_LOG2 + 1;
+  localparam int unsigned DEPTH = 1 << DEPTH_LOG2;
 
   function automatic logic [PTR_W-1:0] to_bin(logic [PTR_W-1:0] gray);
     for (int i = int'(PTR_W) - 1; i >= 0; i--) begin
@@ -171,11 +235,16 @@ module cpd_fv_async_fifo #(
     end
   endfunction
 
+  logic [PTR_W-1:0] picked_ptr = '0;
   logic [PTR_W-1:0] wptr;
   logic [PTR_W-1:0] rptr;
   logic [PTR_W-1:0] w_stage[4];
   logic [PTR_W-1:0] r_stage[4];
-  logic [PTR_W-1:0] ahead;
+  logic             steady;
+
+  always_ff @(posedge wclk) begin
+    if (tracked_push) picked_ptr <= u_dut.wptr;
+  end
 
   assign wptr = u_dut.wptr;
   assign rptr = u_dut.rptr;
@@ -187,59 +256,47 @@ module cpd_fv_async_fifo #(
   assign r_stage[1] = to_bin(u_dut.u_rptr_sync.meta);
   assign r_stage[2] = to_bin(u_dut.u_rptr_sync.sync);
   assign r_stage[3] = u_dut.rptr_in_w;
-  assign ahead = PTR_W'(picked_index - popped);
+  assign steady = wrst_n && rrst_n && !wflush && !rflush && !u_dut.u_wflush.caught && !u_dut.u_rflush.caught &&
+      !u_dut.u_wflush.u_sync.meta && !u_dut.u_rflush.u_sync.meta;
 
   always_comb begin
-    assert (PTR_W'(pushed) == wptr);
-    assert (PTR_W'(popped) == rptr);
-    assert (PTR_W'(wptr - w_stage[0]) <= PTR_W'(wptr - w_stage[1]));
-    assert (PTR_W'(wptr - w_stage[1]) <= PTR_W'(wptr - w_stage[2]));
-    assert (PTR_W'(wptr - w_stage[2]) <= PTR_W'(wptr - w_stage[3]));
-    assert (PTR_W'(wptr - w_stage[3]) <= PTR_W'(wptr - rptr));
-    assert (PTR_W'(wptr - rptr) <= PTR_W'(wptr - r_stage[0]));
-    assert (PTR_W'(wptr - r_stage[0]) <= PTR_W'(wptr - r_stage[1]));
-    assert (PTR_W'(wptr - r_stage[1]) <= PTR_W'(wptr - r_stage[2]));
-    assert (PTR_W'(wptr - r_stage[2]) <= PTR_W'(wptr - r_stage[3]));
-    assert (PTR_W'(wptr - r_stage[3]) <= PTR_W'(DEPTH));
-    if (picked && !delivered) begin
-      assert (u_dut.mem[DEPTH_LOG2'(picked_index)] == picked_data);
-      assert (ahead < PTR_W'(wptr - rptr));
-      if (published) assert (ahead < PTR_W'(w_stage[0] - rptr));
-      if (waited != 2'd0) assert (ahead < PTR_W'(w_stage[1] - rptr));
-      if (waited >= 2'd2) assert (ahead < PTR_W'(w_stage[2] - rptr));
-      if (waited == VISIBLE) assert (ahead < PTR_W'(w_stage[3] - rptr));
+    if (steady) begin
+      assert (PTR_W'(wptr - w_stage[0]) <= PTR_W'(wptr - w_stage[1]));
+      assert (PTR_W'(wptr - w_stage[1]) <= PTR_W'(wptr - w_stage[2]));
+      assert (PTR_W'(wptr - w_stage[2]) <= PTR_W'(wptr - w_stage[3]));
+      assert (PTR_W'(wptr - w_stage[3]) <= PTR_W'(wptr - rptr));
+      assert (PTR_W'(wptr - rptr) <= PTR_W'(wptr - r_stage[0]));
+      assert (PTR_W'(wptr - r_stage[0]) <= PTR_W'(wptr - r_stage[1]));
+      assert (PTR_W'(wptr - r_stage[1]) <= PTR_W'(wptr - r_stage[2]));
+      assert (PTR_W'(wptr - r_stage[2]) <= PTR_W'(wptr - r_stage[3]));
+      assert (PTR_W'(wptr - r_stage[3]) <= PTR_W'(DEPTH));
     end
-    if (!picked) begin
-      assert (!published);
-      assert (waited == 2'd0);
+    if (sure) begin
+      assert (steady);
+      assert (u_dut.mem[DEPTH_LOG2'(picked_ptr)] == picked_data);
+      assert (PTR_W'(picked_ptr - rptr) < PTR_W'(wptr - rptr));
+      if (published) assert (PTR_W'(picked_ptr - rptr) < PTR_W'(w_stage[0] - rptr));
     end
   end
 
   always_comb begin
-    cover (delivered && (picked_index == COUNT_W'(2 * DEPTH - 1)));
-    cover (wrst_n && !wready);
+    cover (delivered && !either);
+    cover (delivered && either);
+    cover (gone && published);
+    cover (wrst_n && !wready && !wflush);
   end
 `else
-  a_in_flight :
-  assert property (@(posedge wclk) disable iff (!wrst_n) COUNT_W'(pushed - popped) <= COUNT_W'(DEPTH));
+  a_tracked_once_intact :
+  assert property (@(posedge rclk) pop && rdata[1] |-> pending && rdata == picked_data);
 
-  a_tracked_data :
-  assert property (@(posedge rclk) disable iff (!rrst_n) at_head && rvalid |-> rdata == picked_data);
-
-  a_tracked_in_order :
-  assert property (@(posedge rclk) disable iff (!rrst_n) pop && picked && !delivered |-> popped != picked_index || rdata == picked_data);
+  a_nothing_overtakes :
+  assert property (@(posedge rclk) pop && rdata[0] |-> picked && !sure);
 
   a_tracked_visible :
-  assert property (@(posedge rclk) disable iff (!rrst_n) picked && !delivered && waited == VISIBLE |-> rvalid);
-
-  a_no_early_delivery :
-  assert property (@(posedge rclk) disable iff (!rrst_n) $rose(delivered) |-> $past(picked));
-
-  c_tracked_after_wrap :
-  cover property (@(posedge rclk) $rose(delivered) && picked_index == COUNT_W'(2 * DEPTH - 1));
+  assert property (@(posedge rclk) sure && waited == VISIBLE |-> rvalid);
 
   c_full :
-  cover property (@(posedge wclk) wrst_n && !wready);
+  cover property (@(posedge wclk) wrst_n && !wready && !wflush);
 `endif
 
 endmodule

@@ -1078,17 +1078,17 @@ built, or a weakness found by a test, a review or reasoning.
    * - Area
      - Issue
    * - Resets
-     - The ``async_fifo`` and ``cfg_cdc`` prove tasks fail since each FIFO side takes only its own reset.
-       Their harnesses count a word as lost only when it is popped, and do not yet model the discard that
-       the read-side flush makes, nor the discard of a staged commit on a transmit reset.
+     - The ``async_fifo`` prove task does not finish within its 900 s timeout, so ``make formal`` fails on
+       it. Its harness gives each side a free reset and follows the tracked word through the flush rules
+       of :doc:`units/common`. ``abc pdr`` reached frame 61 without a counterexample before the timeout,
+       which rules out a failure within 60 steps only. The cover task passes, and the Verilator run of the
+       harness passes with 19 tracked words delivered and 27 discarded in 48 rounds.
    * - Resets
-     - The flush of ``cpd_async_fifo`` relies on the two clocks being at most 2:1 apart. A write side
-       whose clock is faster could push while the read side is still catching up, and the word would be
-       discarded.
-   * - Resets
-     - In ``cpd_hopp`` the write pointers and slot flags cross in two flops, as the receive reset level does.
-       If the level resolves a cycle late, the transmit side can read one pointer sampled during the
-       receive clear before LOS masks it, and count a false slip.
+     - When a receive domain leaves reset, ``cpd_cfg_cdc`` loads the snapshot at once, without the wait that
+       a staged copy has. A transmit reset that asserts within a receive cycle of that load can clear the
+       snapshot while it is sampled and leave a mix of two configurations in the receive copy until the
+       next commit. The formal harness does not see it, because it does not model a flop that samples a
+       changing input.
    * - MSP
      - Every MSP switch is a hit of about 5.5 frames on the E1s of the moved VC-4s, even between two healthy
        lines. No bit is repeated only while the new line's copy lags by less than 5 frames (1,280 UI), and a

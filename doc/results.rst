@@ -1080,9 +1080,10 @@ built, or a weakness found by a test, a review or reasoning.
    * - Resets
      - The ``async_fifo`` prove task does not finish within its 900 s timeout, so ``make formal`` fails on
        it. Its harness gives each side a free reset and follows the tracked word through the flush rules
-       of :doc:`units/common`. ``abc pdr`` reached frame 61 without a counterexample before the timeout,
-       which rules out a failure within 60 steps only. The cover task passes, and the Verilator run of the
-       harness passes with 19 tracked words delivered and 27 discarded in 48 rounds.
+       of :doc:`units/common`. In a separate run with a longer limit, ``abc pdr`` reached frame 72 after
+       30 minutes without a counterexample, which rules out a failure within about 70 steps only. The
+       cover task passes, and the Verilator run of the harness passes with 19 tracked words delivered and
+       27 discarded in 48 rounds.
    * - Resets
      - When a receive domain leaves reset, ``cpd_cfg_cdc`` loads the snapshot at once, without the wait that
        a staged copy has. A transmit reset that asserts within a receive cycle of that load can clear the

@@ -6,7 +6,7 @@ cover
 prove: mode prove
 prove: timeout 600
 cover: mode cover
-cover: depth 40
+cover: depth 52
 multiclock on
 
 [engines]

@@ -164,7 +164,8 @@ file. ``top_cases.py`` holds the main paths and targets, ``top_cases_protection.
 table-change cases, ``top_cases_msp.py`` the matrix of MSP switches, ``top_cases_section.py`` the overhead,
 defect, alarm and counter cases, ``top_cases_status.py`` the host's view of the received overhead, ``top_cases_concat.py`` the AU-4-4c and
 AU-4-16c cases, ``top_cases_vc3.py`` the E3 and DS3 paths, ``top_cases_vc3_regs.py`` the group, TUG-3 and
-VC-3 tables, and ``top_cases_vc3_counts.py`` the VC-3 counters, status and events as the host reads them. Timing targets are measured in the small build. The large build runs shorter tests with three
+VC-3 tables, and ``top_cases_vc3_counts.py`` the VC-3 counters, status and events as the host reads them. ``top_cases_cfg_reset.py``
+holds the frame alignment of configuration changes on the transmit lines and the receive resets under traffic. Timing targets are measured in the small build. The large build runs shorter tests with three
 E1s active on every slot. Known failures are marked ``xfail`` with their reason in the pytest files.
 
 .. list-table:: ``test_top.py``
@@ -364,6 +365,38 @@ E1s active on every slot. Known failures are marked ``xfail`` with their reason 
      - 1
      - J2 messages with a bad CRC-7 never accepted and never counted for TIM, the accepted J2 of one selected
        VC-12 read back
+
+.. list-table:: ``test_top_cfg_reset.py``
+   :header-rows: 1
+   :widths: 24 10 66
+
+   * - Case
+     - Builds
+     - Checks
+   * - ``cfg_ms_ais_phases``
+     - 1, 16
+     - ``force_ms_ais`` of one port committed and cleared early in a frame, in mid-frame and within the last
+       40 bytes before the frame boundary of ``tx_w``, on both sides of the timing generator's frame start.
+       The flip is due at the first timing-generator frame start after the ``COMMIT`` access, found from
+       ``trib_time``, and shows on the line from row 0, column 0 of the next frame. Every frame of the forced
+       port is compared byte for byte with the same frame of the other port, all-ones outside the RSOH where
+       forced, with B1 and B2 recomputed over the frame sent before it
+   * - ``cfg_slot_map``
+     - 1
+     - Transmit slot 0 switched from the add VC-4 to unequipped and back twice, committed at four phases, and run twice with the
+       same seed. The run without the change gives the reference frames, and every frame of the run with it
+       must equal them up to the flip frame, then show an unequipped VC-4 from row 0, column 0 (pointer 522
+       with NDF in its first frame, every VC-4 byte 0x00), then the reference again with NDF in H1
+   * - ``reset_rx_west_traffic``, ``reset_rx_east_traffic``
+     - 1
+     - One receive reset asserted 0.37 of a ``tx_clk`` period after an edge, in mid-frame, held for three
+       frames, while both lines carry DCC bytes, K1/K2 and S1 changes, B1 and B2 errors and M1 values, and
+       the reset line's DCC outputs hold bytes under backpressure. A monitor checks the handshake in every
+       cycle against the Resets section of the interface document (held bytes stable, withdrawn only at
+       edge 2 or 3, nothing offered from edge 4 of the reset). The K1/K2 and S1 events of both lines, B1,
+       B2 and M1 counts, DCC overflow events and counters, and the final ``RX_K`` and ``RX_S1`` must equal
+       the model, with exactly two K1/K2 events after the reset and an APB access in the first cycle after
+       it
 
 .. list-table:: ``test_top_concat.py``
    :header-rows: 1

@@ -467,8 +467,9 @@ module cpd_tb_top
                    egress_lead >= 16'd384 && egress_lead < 16'd512)
   else $error("egress stamp lead %0d outside 384..511", egress_lead);
 
+  // a west receive reset may withdraw the byte, as the interface allows
   dccr_west_hold :
-  assert property (@(posedge tx_clk) tx_rst_n && dcc_valid[0] && !dcc_ready[0] |=> dcc_valid[0])
+  assert property (@(posedge tx_clk) tx_rst_n && rx_w_rst_n && dcc_valid[0] && !dcc_ready[0] |=> dcc_valid[0])
   else $error("dccr west dropped a byte before ready");
 
   // The cover points probe signals inside cpd_top, which a synthesized netlist no longer has.

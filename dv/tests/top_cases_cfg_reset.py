@@ -12,7 +12,6 @@ sys.path.insert(0, str(DV / "tb"))
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import regs  # noqa: E402
-from apb import Apb  # noqa: E402
 from harness import half_period_fs  # noqa: E402
 from model import StmParser  # noqa: E402
 from model.sdh import ROWS, Geometry, bip8, bip24n  # noqa: E402
@@ -91,14 +90,15 @@ async def commit_at(h, apb, writes, origin, offset, earliest=0):
         await apb.write(address, value)
 
     # The access completes about two edges after it starts. A target that puts a timing-generator frame
-    # start inside that window is moved six cycles earlier, so the expected flip frame is never in doubt.
+    # start inside that window is moved six cycles away from it, on its own side, so the expected flip frame
+    # is never in doubt.
     now = max(h.cycle() + 8, earliest)
     target = origin + -(-(now - offset - origin) // FC) * FC + offset
     while True:
         fs = tg_frame_start(h, target - 8)
         if not target - 6 <= fs <= target + 4:
             break
-        target -= 6
+        target += 6 if fs <= target else -6
     await h.cycles(target - 2 - h.cycle())
     before = h.cycle()
     await apb.write(regs.COMMIT, 1)
@@ -193,10 +193,12 @@ async def ms_ais_episodes(dut, plan):
         dut._log.info(line)
     assert not wrong, f"{len(wrong)} frames differ from the expected ones, first {wrong[0]}"
 
-    # each port, the reference of the other, is also checked on its own by the parser
+    # each port, the reference of the other, is also checked on its own by the parser, except for the
+    # all-ones B2 of its forced frames
     for port in "we":
         parser = h.parse_tx(port, tu12=False)
-        bad = [i for i, r in enumerate(parser.records[2:], start=2) if r["b1_errors"] or r["b2_errors"]]
+        bad = [i for i, r in enumerate(parser.records[2:count], start=2)
+               if r["b1_errors"] or (r["b2_errors"] and not ais[port][i])]
         assert not bad, f"tx_{port}: B1 or B2 wrong in parsed frames {bad}"
 
 
@@ -453,7 +455,8 @@ async def rx_reset_traffic(dut, line):
         calm.error_plan[frame] = error_bits(1 + k % 5, k % 4)
         calm.at(frame + 1, m1=1 + k % 3)
 
-    # the reset line's DCC outputs are held off for two frames, so bytes wait at the reset
+    # the reset line's DCC outputs are held off from two frames before the reset to its release, so bytes
+    # wait at the reset
     record = []
     await poll_both(dut, apb, record, reset_frame - 2 - playing(dut, "w"))
     monitor.hold = 0b11 << (2 * line)
@@ -467,7 +470,6 @@ async def rx_reset_traffic(dut, line):
     await Timer(round(0.37 * PERIOD_PS), "ps")
     getattr(dut, f"rx_{port}_rst_n").value = 0
     monitor.reset_from[line] = int(dut.cycle.value)
-    monitor.hold = 0
     asserted_frame = playing(dut, port)
     await poll_both(dut, apb, record, 3)
     status = await apb.read(regs.line_sts(line))
@@ -475,6 +477,7 @@ async def rx_reset_traffic(dut, line):
     rdata, slverr, waited = await access_after(dut, apb, (f"rx_{port}_clk", f"rx_{port}_rst_n"), regs.line_sts(line))
     released_frame = playing(dut, port)
     monitor.reset_from[line] = None
+    monitor.hold = 0
     dut._log.info(f"{port} receive reset from frame {asserted_frame} to {released_frame}, first access after it "
                   f"0x{rdata:x} in {waited} wait cycles")
     assert not slverr, "first access after the receive reset refused"

@@ -376,17 +376,18 @@ E1s active on every slot. Known failures are marked ``xfail`` with their reason 
    * - ``cfg_ms_ais_phases``
      - 1, 16
      - ``force_ms_ais`` of one port committed and cleared early in a frame, in mid-frame and within the last
-       40 bytes before the frame boundary of ``tx_w``, on both sides of the timing generator's frame start.
-       The flip is due at the first timing-generator frame start after the ``COMMIT`` access, found from
-       ``trib_time``, and shows on the line from row 0, column 0 of the next frame. Every frame of the forced
-       port is compared byte for byte with the same frame of the other port, all-ones outside the RSOH where
-       forced, with B1 and B2 recomputed over the frame sent before it
+       40 bytes before the frame boundary of ``tx_w``, in the small build on both sides of the timing
+       generator's frame start. The flip is due at the first timing-generator frame start after the
+       ``COMMIT`` access, found from ``trib_time``, and shows on the line from row 0, column 0 of the next
+       frame. Every frame of the forced port is compared byte for byte with the same frame of the other port,
+       all-ones outside the RSOH where forced, with B1 and B2 recomputed over the frame sent before it
    * - ``cfg_slot_map``
      - 1
-     - Transmit slot 0 switched from the add VC-4 to unequipped and back twice, committed at four phases, and run twice with the
-       same seed. The run without the change gives the reference frames, and every frame of the run with it
-       must equal them up to the flip frame, then show an unequipped VC-4 from row 0, column 0 (pointer 522
-       with NDF in its first frame, every VC-4 byte 0x00), then the reference again with NDF in H1
+     - Transmit slot 0 switched from the add VC-4 to unequipped and back twice, committed at four phases,
+       in two runs with the same seed. The run without the change gives the reference frames. Every frame of
+       the run with it must equal them up to the flip frame, then show an unequipped VC-4 from row 0,
+       column 0 (pointer 522 with NDF in its first frame, every VC-4 byte 0x00), then the reference again
+       with NDF in H1
    * - ``reset_rx_west_traffic``, ``reset_rx_east_traffic``
      - 1
      - One receive reset asserted 0.37 of a ``tx_clk`` period after an edge, in mid-frame, held for three

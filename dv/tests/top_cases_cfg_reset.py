@@ -378,9 +378,9 @@ async def poll_both(dut, apb, record, frames):
         record.append(entry)
 
 
-def error_bits(count, seed):
-    """count bit errors in payload rows, each in its own bit, so B1 and B2 each count count."""
-    return [(GEO.at(5 + j % 3, GEO.soh_cols + (7 * j + seed) * N), 1 << j) for j in range(count)]
+def error_bits(count, shift):
+    """Bit errors in payload rows, each in its own bit position, so that B1 and B2 count every one of them."""
+    return [(GEO.at(5 + j % 3, GEO.soh_cols + (7 * j + shift) * N), 1 << j) for j in range(count)]
 
 
 COUNTERS = ("B1", "B2", "M1")

@@ -118,3 +118,10 @@ set clear_pins [get_pins -quiet {*rst*.stage*/RESETN *rst*.stage*/SETN}]
 if {[llength $clear_pins] > 0} {
   set_false_path -to $clear_pins
 }
+
+# Reset level catch flops (cpd_rst_level). The other domain's reset sets the flop at any instant, and the
+# flop feeds only the level's own synchronizer, so the path to its set pin is false.
+set catch_pins [get_pins -quiet {*caught*/SETN}]
+if {[llength $catch_pins] > 0} {
+  set_false_path -to $catch_pins
+}

@@ -121,7 +121,7 @@ if {[llength $clear_pins] > 0} {
 
 # Reset level catch flops (cpd_rst_level). The other domain's reset sets the flop at any instant, and the
 # flop feeds only the level's own synchronizer, so the path to its set pin is false.
-set catch_pins [get_pins -quiet {*caught*/SETN}]
+set catch_pins [get_pins -quiet {*caught*/SETN *caught*/RESETN}]
 if {[llength $catch_pins] > 0} {
   set_false_path -to $catch_pins
 }

@@ -40,7 +40,7 @@ DISPATCH_ORDER = (
     "test_top.py::test_large[loop",
     "test_top_protection.py::test_large[reversed_through",
     "test_top_section.py::test_section_large[dcc_transmit",
-    "test_top.py::test_small[jitter_settled",
+    "test_top_jitter.py::test_jitter_e1",
     "test_top_protection.py::test_small[msp_on_lof",
     "test_top_section.py::test_section_small[lo_path_defects",
     "test_top_section.py::test_section_small[ho_path_defects",

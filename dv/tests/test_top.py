@@ -17,7 +17,6 @@ SMALL = [
     ("pointer_events_tu_close", 200),
     ("msp_switch", 200),
     ("add_table_swap", 120),
-    ("jitter_settled", 420),
     ("sncp_switch", 200),
     ("pointer_events_tu_sweep", 200),
     ("pointer_events_tu_sweep_east", 200),

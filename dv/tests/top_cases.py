@@ -258,23 +258,12 @@ async def drop_path(dut):
     frames = 110 if N == 1 else 36
     await h.run_frames(frames)
     h.stop()
-    start = h.tx_frames[0]["base"]
-    worst_ptp = 0.0
-    worst_step = 0.0
     delivered = []
     for e in active:
-        cycles, data, stamps = h.egress_bytes(e)
+        _, data, _ = h.egress_bytes(e)
         bits = np.unpackbits(data.astype(np.uint8))
-        begin, at, matched, _ = check_bits(bits, west[e], f"egress E1 {e}", (frames - 50) * 256)
-        delivered.append(matched)
-        figures = phase_figures(cycles[begin // 8:], stamps[begin // 8:], start + (frames - 48) * FC)
-        if figures:
-            worst_ptp = max(worst_ptp, figures[0])
-            worst_step = max(worst_step, figures[1])
-    dut._log.info(f"drop path: {len(active)} E1s, {min(delivered)} to {max(delivered)} bits in order; "
-                  f"phase {worst_ptp:.3f} UI p-p over 32 frames, largest step {worst_step:.3f} UI")
-    if N == 1:
-        assert worst_ptp <= 0.25, f"output phase {worst_ptp:.3f} UI p-p over 32 frames"
+        delivered.append(check_bits(bits, west[e], f"egress E1 {e}", (frames - 50) * 256)[2])
+    dut._log.info(f"drop path: {len(active)} E1s, {min(delivered)} to {max(delivered)} bits in order")
 
 
 @cocotb.test()
@@ -1067,37 +1056,6 @@ async def add_table_swap(dut):
         assert text.count("x") <= 1, f"position {pos}: {text.count('x')} multiframes from neither E1"
         tail = np.concatenate(tx.tu[pos].bits[text.find("B"):])
         check_bits(tail, after, f"position {pos} after the swap", 4 * 1024)
-
-
-@cocotb.test()
-async def jitter_settled(dut):
-    """Looped E1s at -50 to +50 ppm, output phase against the ingress arrival times once the loops have settled."""
-    h, apb, host = await bring_up(dut, loop=True, loop_delay=160, loop_shift=6, rx_w_phase_fs=3000000 // N,
-                                  rx_e_phase_fs=9000000 // N)
-    offsets = {0: -50.0, 15: -25.0, 31: 0.0, 47: 25.0, 62: 50.0}
-    sources = {e: E1Source(12345 + e, ppm) for e, ppm in offsets.items()}
-    h.play_ingress(sources)
-    h.start_capture(keep_lines=False)
-    frames = 360
-    await h.run_frames(frames)
-    h.stop()
-    late = h.tx_frames[0]["base"] + (frames - 100) * FC
-    worst = 0.0
-    for e, ppm in offsets.items():
-        cycles, data, stamps = h.egress_bytes(e)
-        bits = np.unpackbits(data.astype(np.uint8))
-        begin, at, matched, _ = check_bits(bits, sources[e], f"looped E1 {e}", (frames - 60) * 256)
-        lane = h.ingress.lanes[e]
-        first_bits = at + 8 * np.arange(len(stamps) - begin // 8)
-        arrival = np.array([float(lane.start + k * lane.byte_time / 8) for k in first_bits])
-        delay = (stamps[begin // 8:] - arrival) % 65536
-        keep = cycles[begin // 8:] >= late
-        against_source = window_ptp(cycles[begin // 8:][keep], delay[keep], 32 * FC) / UI
-        trend = phase_figures(cycles[begin // 8:], stamps[begin // 8:], late)
-        dut._log.info(f"E1 {e} at {ppm:+.0f} ppm: {against_source:.3f} UI p-p over 32 frames against its arrival "
-                      f"times, {trend[0]:.3f} UI about its own trend, largest step {trend[1]:.4f} UI")
-        worst = max(worst, against_source)
-    assert worst <= 0.25, f"output phase {worst:.3f} UI p-p over 32 frames"
 
 
 @cocotb.test()

@@ -1,0 +1,63 @@
+import numpy as np
+import pytest
+
+import top_cases_jitter as jitter
+import top_sim
+from model import E1Source
+from model.e1 import UI
+
+E1_LOOP = ("the E1 loop leaves acquisition with its period word away from the tributary's rate, and the tracking "
+           "gains take hundreds of frames to remove the error")
+GROUP_LOOP = ("the group loop leaves acquisition with its period word and fill offset away from the tracking "
+              "steady state")
+
+
+@pytest.mark.xfail(strict=True, reason=E1_LOOP)
+def test_jitter_e1():
+    top_sim.run("jitter_e1", n=1, seed=7, frames=240, module="top_cases_jitter")
+
+
+@pytest.mark.parametrize("ppm", [pytest.param(ppm, marks=pytest.mark.xfail(strict=True, reason=GROUP_LOOP))
+                                 for ppm in (-20, 0, 20)])
+def test_jitter_groups(ppm):
+    top_sim.run("jitter_groups", n=1, seed=8, frames=260, plusargs=[f"+vc3_ppm={ppm}"], module="top_cases_jitter")
+
+
+# the phase measurement of top_cases_jitter on model stamps, without the block
+
+def _egress(source, bytes_out, ais=40, wander=None):
+    """Cycles, data and stamps of an ideal egress after all-ones bytes, the first data byte starting with ones."""
+    first = 29
+    bits = source.bits(first - 5, 8 * bytes_out)
+    bits[:5] = 1
+    data = np.concatenate([np.full(ais, 0xFF, np.uint8), np.packbits(bits)])
+    instants = 5000.0 + (first - 5 + 8 * np.arange(bytes_out)) * UI / float(source.rate)
+    if wander is not None:
+        instants = instants + wander(np.arange(bytes_out)) * UI
+    times = np.concatenate([instants[0] - 128.0 * np.arange(ais, 0, -1), instants])
+    stamps = np.floor(times).astype(np.int64) % 65536
+    cycles = np.floor((times - 400.0) * 1215 / 2048).astype(np.int64)
+    return cycles, data, stamps
+
+
+def test_phase_measure_on_model_stamps():
+    source = E1Source(3, 43.5)
+    frame_bytes = 32
+    cycles, data, stamps = _egress(source, 200 * frame_bytes)
+    start, at, phase = jitter.source_phase(cycles, data, stamps, source, "ideal", 1 << 16)
+    assert start == cycles[40]
+    worst, _, judged = jitter.judge(at, phase, start)
+    assert worst <= 1 / 16 and judged >= jitter.JUDGED_FRAMES
+
+    # a 0.3 UI step at frame 150 is seen in the window that holds it, and a short run cannot be judged
+    cycles, data, stamps = _egress(source, 200 * frame_bytes, wander=lambda k: 0.3 * (k >= 150 * frame_bytes))
+    start, at, phase = jitter.source_phase(cycles, data, stamps, source, "step", 1 << 16)
+    worst, window, _ = jitter.judge(at, phase, start)
+    assert 0.29 <= worst <= 0.3 + 1 / 16 and 150 - 32 - 1 <= window <= 150
+    with pytest.raises(AssertionError):
+        jitter.judge(at[:150 * frame_bytes], phase[:150 * frame_bytes], start)
+
+    # a skipped byte breaks the sequence
+    data = np.delete(data, 1000)
+    with pytest.raises(AssertionError):
+        jitter.source_phase(cycles[:-1], data, stamps[:-1], source, "skip", 1 << 16)

@@ -74,10 +74,14 @@ their cases, and these cases now run in ``make test-release``.
      - ``pointer_leak``, ``test_desync.py`` (``test_desync_leak_rates_and_overflow`` for the leak rates and
        the overflow)
    * - Jitter
-     - At most 0.25 UI peak-to-peak over any 32 frames without pointer activity, offsets up to 50 ppm
-     - 0.196 UI worst over frames 260 to 360 of a looped run at -50 to +50 ppm. 0.222 UI over frames 62 to
-       110 of the drop path at +/-20 ppm line offsets
-     - ``jitter_settled``, ``drop_path``
+     - At most 0.25 UI peak-to-peak over any 32 frames without pointer activity, offsets up to 50 ppm, from
+       64 frames after the path start
+     - Not met. 0.919 UI worst (E1 58 at +43.5 ppm), and 34 of 63 E1s above 0.25 UI. Every 32-frame window
+       from 64 frames after each E1's first data byte to the end of the run (105 to 108 frames judged), the
+       phase taken against the E1's own source clock with no fitted line. 63 E1s at -50 to +50 ppm dropped
+       from a clean west line on ``tx_clk`` with fixed pointers, copy B dead, ``DESYNC`` at its reset value
+       0x83C61000. Measured at d619b97
+     - ``jitter_e1`` (``make test``)
    * - BIP and REI counts
      - Every B1, B2, B3 and V5 count and M1, G1 and V5 REI match the model frame for frame
      - B1, B2, B3, M1 and G1 REI equal the model for bursts of 1 to 6 errors. V5 BIP-2 equal at 63 of 63
@@ -130,9 +134,6 @@ their cases, and these cases now run in ``make test-release``.
        frames later
      - ``section_status``, ``tx_k_overrides``, ``j2_crc``, ``k_after_rx_reset``
 
-The loop case also reports 0.547 UI peak-to-peak against the ingress arrival times over frames 60 to 100,
-before the loop has settled. That figure is printed and not held to the target.
-
 The MSP hit is kept from the far end and the host. In ``msp_matrix_h4_0`` to ``msp_matrix_h4_3`` no E1 sent
 V5 RDI on the transmit line from 2 frames before to 12 frames after any forced, manual or SD switch between
 healthy lines, ``TBL_LO_STS`` word 0 bit 15 showed the hit from about 0.02 to 5.12 frames after the switch
@@ -148,8 +149,8 @@ E3 and DS3 targets
 
 The E3 and DS3 cases run in the small build with an E3 group in TUG-3 0, a DS3 group in TUG-3 1 and 21 E1s in
 TUG-3 2. The figures below were logged by the cases named in the last column, run with pytest as
-``make test`` and ``make test-release`` run them. The rows on bit integrity, BIP and REI, jitter, protection
-and line offset were measured on the first integration of the E3 and DS3 units (commit eee167d), and their
+``make test`` and ``make test-release`` run them. The rows on bit integrity, BIP and REI, protection and line
+offset were measured on the first integration of the E3 and DS3 units (commit eee167d), and their
 cases pass unchanged on the redesigned RTL of this tree, where they were not measured again. The rows on leak
 credits, closure cases and LOM were measured on the redesigned RTL (commits 6f10380 and 95b298f), and the
 rows on slips, C bits and counters on the RTL of this tree. The cases marked release run in
@@ -239,11 +240,14 @@ rows on slips, C bits and counters on the RTL of this tree. The cases marked rel
        equal to the model frame for frame and the add G1 REI carrying copy B's errors only
      - ``large_tu3_loop_short``, ``large_copy_b_counts``
    * - Jitter
-     - 0.25 UI peak-to-peak over any 32 frames without pointer activity, tributaries up to 20 ppm
-     - 0.107 to 0.188 UI from frame 130 with the line on ``tx_clk``, at 0 ppm in ``make test`` and at -20
-       and +20 ppm in ``make test-release``. The phase cases set ``DESYNC`` to 0x32C07800 (fastest leak and a
-       longer acquisition), because at the reset settings the group loop takes over 200 frames to settle
-     - ``tu3_jitter``
+     - 0.25 UI peak-to-peak over any 32 frames without pointer activity, tributaries up to 20 ppm, from 64
+       frames after the path start
+     - Not met. E3 2.563, 1.125 and 0.376 UI and DS3 1.368, 0.250 and 1.778 UI at -20, 0 and +20 ppm. Every
+       32-frame window from 64 frames after the group's first data byte to the end of the run (136 frames
+       judged), the phase taken against the tributary's own source clock with no fitted line. Both groups
+       dropped from clean TU-3s on a west line on ``tx_clk``, copy B dead, ``DESYNC`` at its reset value
+       0x83C61000. Measured at d619b97
+     - ``jitter_groups`` (``make test``)
    * - Protection
      - The group's selector moves within 1 frame of the defect and the tributary resumes within 8 frames
      - The selector moved in the same frame as the declaration on E3 AIS, DS3 LOP and LOS of the working
@@ -1115,6 +1119,14 @@ built, or a weakness found by a test, a review or reasoning.
        B2 excessive, and MSP SF, one frame before MS-AIS is declared. An M1 count from just before a signal
        fail is still sent in the first M1 after it, because the count belongs to a frame received before the
        fail.
+   * - Jitter
+     - Missed target. From 64 frames after a path start, at the reset loop settings and with no pointer
+       activity, the E1 phase moves up to 0.919 UI peak-to-peak over 32 frames (34 of 63 E1s above 0.25 UI,
+       ``jitter_e1``), the E3 up to 2.563 UI and the DS3 up to 1.778 UI (``jitter_groups`` at -20, 0 and
+       +20 ppm). Both loops leave acquisition with their period word away from the tributary's rate, and
+       the tracking gains take hundreds of frames to remove the error. The four runs are expected failures.
+       ``tu3_jitter`` sets a longer acquisition (``DESYNC`` 0x32C07800) and judges only from frame 130, so
+       it does not measure the target.
    * - Desynchronizer
      - Leak rates other than the fastest are checked against the model's leak steps, with the RTL equal to the
        model stamp for stamp, and not by phase against the source, and full absorption is run only at the
@@ -1167,8 +1179,7 @@ built, or a weakness found by a test, a review or reasoning.
        and 0.66 to 0.84 UI (DS3) over 32 frames in ``tu3_jitter_line_offset`` (measured at eee167d). The
        specification counts these adjustments as pointer activity, so no target is missed, but such a line
        is not kept within 0.25 UI (``test_line_offset_jitter_on_the_model``, two expected failures on the
-       model, unchanged by the new credits). At the reset loop settings the group loop takes over 200 frames
-       to settle, so the phase cases set a longer acquisition.
+       model, unchanged by the new credits).
    * - E3 and DS3
      - At the bench's loop settings (``acq_frames`` = 120) the group loop ends acquisition before its
        integral term has settled from the re-centre, and the 0 ppm DS3 group of ``test_desync_c3_ds3`` leaves

@@ -159,12 +159,13 @@ Each unit document lists the checks of its own tests in detail. Tests marked 1, 
 Top-level tests
 ---------------
 
-The top-level cases are in seven modules under ``dv/tests``, each listed with its length in frames in a pytest
+The top-level cases are in modules under ``dv/tests``, each listed with its length in frames in a pytest
 file. ``top_cases.py`` holds the main paths and targets, ``top_cases_protection.py`` the MSP, SNCP and
 table-change cases, ``top_cases_msp.py`` the matrix of MSP switches, ``top_cases_section.py`` the overhead,
 defect, alarm and counter cases, ``top_cases_status.py`` the host's view of the received overhead, ``top_cases_concat.py`` the AU-4-4c and
 AU-4-16c cases, ``top_cases_vc3.py`` the E3 and DS3 paths, ``top_cases_vc3_regs.py`` the group, TUG-3 and
-VC-3 tables, and ``top_cases_vc3_counts.py`` the VC-3 counters, status and events as the host reads them. Timing targets are measured in the small build. The large build runs shorter tests with three
+VC-3 tables, ``top_cases_vc3_counts.py`` the VC-3 counters, status and events as the host reads them, and
+``top_cases_jitter.py`` the jitter targets of the E1s and of the E3 and DS3 groups. Timing targets are measured in the small build. The large build runs shorter tests with three
 E1s active on every slot. Known failures are marked ``xfail`` with their reason in the pytest files.
 
 .. list-table:: ``test_top.py``
@@ -179,8 +180,7 @@ E1s active on every slot. Known failures are marked ``xfail`` with their reason 
      - E1s on the ingress bus leave byte-exact on both transmit lines
    * - ``drop_path``
      - 1
-     - Model STM-N on both lines at clock offsets, every E1 bit once and in order at the egress, output phase
-       within 0.25 UI peak-to-peak over 32 frames
+     - Model STM-N on both lines at clock offsets, every E1 bit once and in order at the egress
    * - ``framing``
      - 1, 16
      - In-frame within four frames at all 8 bit offsets, with a false framing word at the adjacent offset
@@ -220,12 +220,36 @@ E1s active on every slot. Known failures are marked ``xfail`` with their reason 
    * - ``add_table_swap``
      - 1
      - A duplicate add address is refused, and a three-step swap moves two E1s at one commit
-   * - ``jitter_settled``
-     - 1
-     - Looped E1s at -50 to +50 ppm, output phase against the ingress arrival times after the loops settle
    * - ``sncp_switch``
      - 1, 16
      - TU-AIS on copy A of a few E1s, the selector moves to copy B and the E1s carry on
+
+The jitter cases take the phase of each egress byte as its stamp less the source instant of its first bit,
+which the model's E1, E3 and DS3 sources give, with no fitted line. The path starts at its first data byte,
+and every 32-frame window from 64 frames after it to the end of the run is judged. A run that judges fewer
+than 96 frames fails.
+
+.. list-table:: ``test_top_jitter.py``
+   :header-rows: 1
+   :widths: 24 10 66
+
+   * - Case
+     - Builds
+     - Checks
+   * - ``jitter_e1``
+     - 1
+     - 63 E1s at -50 to +50 ppm dropped from a clean west line on ``tx_clk`` with fixed AU-4 and TU-12
+       pointers, copy B dead and ``DESYNC`` at its reset value. Every E1 bit once and in order, and the phase
+       within 0.25 UI peak-to-peak over every judged window
+   * - ``jitter_groups``
+     - 1
+     - An E3 and a DS3 group beside 21 E1s, dropped from clean TU-3s at -20, 0 and +20 ppm on the same line
+       with the same settings. Every bit once and in order, the egress rule on every byte, and the phase
+       within 0.25 UI peak-to-peak over every judged window
+   * - ``test_phase_measure_on_model_stamps``
+     - none
+     - The phase rule on ideal model stamps (within 1/16 UI), on stamps with a 0.3 UI step (found in the
+       window that holds it), on a run too short to judge, and on a skipped byte
 
 .. list-table:: ``test_top_protection.py``
    :header-rows: 1

@@ -63,11 +63,11 @@ and commit.
 | Framing | Within 4 frames at any bit offset | 1.96 to 2.09 frames with a false A1/A2 word one bit off (STM-16: 2.00 to 2.11) |
 | MSP and SNCP | Move within 1 frame, tributaries clean within 8 | MSP moved in 0.99 frames with E1s clean within 6.53, SNCP in 0.02 with E1s clean in 0.05 |
 | E1 pointer leak | Steps of at most 1/8 UI, absorbed within 64 frames | Step 0.125 UI, within 0.18 UI of the final phase after 64 frames |
-| E1 jitter | 0.25 UI peak-to-peak over any 32 frames | 0.196 UI at -50 to +50 ppm, 0.222 UI on the drop path |
+| E1 jitter | 0.25 UI peak-to-peak over any 32 frames | Not met. 0.919 UI worst over every 32-frame window from 64 frames after the path start, 63 E1s at -50 to +50 ppm, reset loop settings, `make test` (`jitter_e1`) |
 | BIP and REI | Equal to the model frame for frame | Equal for E1s and VC-3s, across MSP and SNCP switches |
 | Bit integrity | Every bit once and in order | 63 E1s at -50 to +50 ppm, and an E3 and a DS3 beside 21 E1s at -20, 0 and +20 ppm and at STM-16 |
 | E3 and DS3 leak | Steps of at most 1/8 UI, absorbed within 64 frames | Within 0.044 UI of the predicted move, also at AU-4 pointer 562 and with an AU-4 adjustment in the same frame |
-| E3 and DS3 jitter | 0.25 UI peak-to-peak over any 32 frames | 0.107 to 0.188 UI at -20, 0 and +20 ppm |
+| E3 and DS3 jitter | 0.25 UI peak-to-peak over any 32 frames | Not met. E3 up to 2.563 UI and DS3 up to 1.778 UI over every 32-frame window from 64 frames after the path start, -20, 0 and +20 ppm, reset loop settings, `make test` (`jitter_groups`) |
 | Synthesis | 311.04 MHz at WC and BC, STM-16 | Met, `tx_clk` +503.5 ps at WC, hold +3.2 ps at BC, 381,850 cells (release 323,602), `make synth` at dfdbcb0 |
 
 ## Build and test
@@ -98,14 +98,16 @@ tests, 99.8% of lines, 99.1% of branches, all 85 cover points), against the 75 m
 ## Status
 
 Release 1.0 is the block without its E3 and DS3 modes, at commit 2faaa42. Every target of the specification
-was met there, and `doc/results.rst` lists its layouts and their two misses.
+was met there as then measured, with the E1 jitter judged over frames 260 to 360 of a looped run rather than
+from 64 frames after the path start. `doc/results.rst` lists its layouts and their two misses.
 
-The E3 and DS3 modes are in `cpd_top` and meet their targets in the small build, and their cases in
-`make test` and `make test-release` pass. At STM-16 their per-TUG-3 and per-group state is held in RAM, and
-`make cells` counts 18.9% more cells than the release. `make pnr` meets every target on the current RTL of
-`cpd_mapper` and `cpd_host`, and `cpd_vc12_xc` misses hold at BC by 1.7 ps. The modes are not yet a
-release, because `cpd_lo_rx` and `cpd_desync` have not been laid out on their current RTL and `make synth`
-has not been run on it. The known issues of `doc/results.rst` list what is left.
+The E3 and DS3 modes are in `cpd_top` and meet their targets in the small build except jitter, whose cases are
+expected failures, and their other cases in `make test` and `make test-release` pass. At STM-16 their
+per-TUG-3 and per-group state is held in RAM, and `make cells` counts 18.9% more cells than the release.
+`make pnr` meets every target on the current RTL of `cpd_mapper` and `cpd_host`, and `cpd_vc12_xc` misses hold
+at BC by 1.7 ps. The modes are not yet a release, because `cpd_lo_rx` and `cpd_desync` have not been laid out
+on their current RTL and `make synth` has not been run on it. The known issues of `doc/results.rst` list what
+is left.
 
 ## Repository
 

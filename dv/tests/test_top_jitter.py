@@ -14,13 +14,13 @@ GROUP_LOOP = ("the group loop leaves acquisition with its period word and fill o
 
 @pytest.mark.xfail(strict=True, reason=E1_LOOP)
 def test_jitter_e1():
-    top_sim.run("jitter_e1", n=1, seed=7, frames=240, module="top_cases_jitter")
+    top_sim.run("jitter_e1", n=1, seed=7, frames=330, module="top_cases_jitter")
 
 
 @pytest.mark.parametrize("ppm", [pytest.param(ppm, marks=pytest.mark.xfail(strict=True, reason=GROUP_LOOP))
                                  for ppm in (-20, 0, 20)])
 def test_jitter_groups(ppm):
-    top_sim.run("jitter_groups", n=1, seed=8, frames=260, plusargs=[f"+vc3_ppm={ppm}"], module="top_cases_jitter")
+    top_sim.run("jitter_groups", n=1, seed=8, frames=320, plusargs=[f"+vc3_ppm={ppm}"], module="top_cases_jitter")
 
 
 # the phase measurement of top_cases_jitter on model stamps, without the block

@@ -106,7 +106,7 @@ async def jitter_e1(dut):
     pointers = {e: (13 * e) % 140 for e in active}
     h.play_line("w", StmBuilder(N, sources, tu_pointers=pointers, j0_text="CPD WEST"), BitShifter(3))
     h.start_capture(keep_lines=False)
-    frames = 190
+    frames = int(cocotb.plusargs.get("jitter_frames", 280))
     await h.run_frames(frames)
     h.stop()
 
@@ -145,7 +145,7 @@ async def jitter_groups(dut):
         await expect_trace_lanes(host, g, name)
     h.start_capture(keep_lines=False)
     commit = await configure(h, host, add=False, drop=True)
-    frames = 200
+    frames = int(cocotb.plusargs.get("jitter_frames", 260))
     await h.run_frames(frames)
     h.stop()
 

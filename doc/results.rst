@@ -76,11 +76,11 @@ their cases, and these cases now run in ``make test-release``.
    * - Jitter
      - At most 0.25 UI peak-to-peak over any 32 frames without pointer activity, offsets up to 50 ppm, from
        64 frames after the path start
-     - Not met. 0.919 UI worst (E1 58 at +43.5 ppm), and 34 of 63 E1s above 0.25 UI. Every 32-frame window
-       from 64 frames after each E1's first data byte to the end of the run (105 to 108 frames judged), the
+     - Not met. 0.919 UI worst (E1 58 at +43.5 ppm), and 36 of 63 E1s above 0.25 UI. Every 32-frame window
+       from 64 frames after each E1's first data byte to the end of the run (195 to 198 frames judged), the
        phase taken against the E1's own source clock with no fitted line. 63 E1s at -50 to +50 ppm dropped
        from a clean west line on ``tx_clk`` with fixed pointers, copy B dead, ``DESYNC`` at its reset value
-       0x83C61000. Measured at d619b97
+       0x83C61000. Measured at 94decee
      - ``jitter_e1`` (``make test``)
    * - BIP and REI counts
      - Every B1, B2, B3 and V5 count and M1, G1 and V5 REI match the model frame for frame
@@ -243,10 +243,10 @@ rows on slips, C bits and counters on the RTL of this tree. The cases marked rel
      - 0.25 UI peak-to-peak over any 32 frames without pointer activity, tributaries up to 20 ppm, from 64
        frames after the path start
      - Not met. E3 2.563, 1.125 and 0.376 UI and DS3 1.368, 0.250 and 1.778 UI at -20, 0 and +20 ppm. Every
-       32-frame window from 64 frames after the group's first data byte to the end of the run (136 frames
+       32-frame window from 64 frames after the group's first data byte to the end of the run (196 frames
        judged), the phase taken against the tributary's own source clock with no fitted line. Both groups
        dropped from clean TU-3s on a west line on ``tx_clk``, copy B dead, ``DESYNC`` at its reset value
-       0x83C61000. Measured at d619b97
+       0x83C61000. Measured at 94decee
      - ``jitter_groups`` (``make test``)
    * - Protection
      - The group's selector moves within 1 frame of the defect and the tributary resumes within 8 frames
@@ -1121,12 +1121,13 @@ built, or a weakness found by a test, a review or reasoning.
        fail.
    * - Jitter
      - Missed target. From 64 frames after a path start, at the reset loop settings and with no pointer
-       activity, the E1 phase moves up to 0.919 UI peak-to-peak over 32 frames (34 of 63 E1s above 0.25 UI,
+       activity, the E1 phase moves up to 0.919 UI peak-to-peak over 32 frames (36 of 63 E1s above 0.25 UI,
        ``jitter_e1``), the E3 up to 2.563 UI and the DS3 up to 1.778 UI (``jitter_groups`` at -20, 0 and
        +20 ppm). Both loops leave acquisition with their period word away from the tributary's rate, and
-       the tracking gains take hundreds of frames to remove the error. The four runs are expected failures.
-       ``tu3_jitter`` sets a longer acquisition (``DESYNC`` 0x32C07800) and judges only from frame 130, so
-       it does not measure the target.
+       the tracking gains take hundreds of frames to remove the error. Later windows miss as well, by less
+       (0.299 UI from 182 frames after the start at +9.7 ppm, 0.284 UI from 157 frames at +11.3 ppm). The
+       four runs are expected failures. ``tu3_jitter`` sets a longer acquisition (``DESYNC`` 0x32C07800) and
+       judges only from frame 130, so it does not measure the target.
    * - Desynchronizer
      - Leak rates other than the fastest are checked against the model's leak steps, with the RTL equal to the
        model stamp for stamp, and not by phase against the source, and full absorption is run only at the

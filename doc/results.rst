@@ -1126,7 +1126,8 @@ built, or a weakness found by a test, a review or reasoning.
        +20 ppm). Both loops leave acquisition with their period word away from the tributary's rate, and
        the tracking gains take hundreds of frames to remove the error. Later windows miss as well, by less
        (0.299 UI from 182 frames after the start at +9.7 ppm, 0.284 UI from 157 frames at +11.3 ppm). The
-       four runs are expected failures. ``tu3_jitter`` sets a longer acquisition (``DESYNC`` 0x32C07800) and
+       four runs are expected failures. The model's loops alone miss in the same way (14 of 21 E1 offsets,
+       up to 1.019 UI, and E3 and DS3 up to 3.018 UI in ``test_top_jitter.py``). ``tu3_jitter`` sets a longer acquisition (``DESYNC`` 0x32C07800) and
        judges only from frame 130, so it does not measure the target.
    * - Desynchronizer
      - Leak rates other than the fastest are checked against the model's leak steps, with the RTL equal to the

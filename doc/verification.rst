@@ -246,6 +246,10 @@ than 96 frames fails.
      - An E3 and a DS3 group beside 21 E1s, dropped from clean TU-3s at -20, 0 and +20 ppm on the same line
        with the same settings. Every bit once and in order, the egress rule on every byte, and the phase
        within 0.25 UI peak-to-peak over every judged window
+   * - ``test_model_loop_jitter_e1``, ``test_model_loop_jitter_groups``
+     - none
+     - The same rule on the model's E1 loop alone at 21 offsets from -50 to +50 ppm (280 frames), and on its
+       group loop for an E3 and a DS3 at -20, 0 and +20 ppm (260 frames), both at the reset loop settings
    * - ``test_phase_measure_on_model_stamps``
      - none
      - The phase rule on ideal model stamps (within 1/16 UI), on stamps with a 0.3 UI step (found in the

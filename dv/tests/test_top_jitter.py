@@ -4,7 +4,10 @@ import pytest
 import top_cases_jitter as jitter
 import top_sim
 from model import E1Source
+from model.desync import DropChain
 from model.e1 import UI
+from model.vc3 import MAPPINGS
+from model.vc3_loop import C3DropChain
 
 E1_LOOP = ("the E1 loop leaves acquisition with its period word away from the tributary's rate, and the tracking "
            "gains take hundreds of frames to remove the error")
@@ -21,6 +24,40 @@ def test_jitter_e1():
                                  for ppm in (-20, 0, 20)])
 def test_jitter_groups(ppm):
     top_sim.run("jitter_groups", n=1, seed=8, frames=320, plusargs=[f"+vc3_ppm={ppm}"], module="top_cases_jitter")
+
+
+# the same measurement on the model's loops alone, at the reset settings
+
+
+@pytest.mark.xfail(strict=True, reason=E1_LOOP)
+def test_model_loop_jitter_e1():
+    missed = []
+    for k in range(21):
+        source = E1Source(100 + k, -50 + 5 * k)
+        chain = DropChain(source, pointer=(13 * k) % 140, local=k, visit_phase=k)
+        cycles, stamps, data = (np.array(column) for column in zip(*chain.run(280)))
+        start, at, phase = jitter.source_phase(cycles, data.astype(np.uint8), stamps, source, "model E1", 1 << 17)
+        worst, window, _ = jitter.judge(at, phase, start)
+        if worst > jitter.LIMIT_UI:
+            missed.append(f"{-50 + 5 * k:+d} ppm {worst:.3f} UI from frame {window:.0f}")
+    assert not missed, f"{len(missed)} of 21 offsets: " + ", ".join(missed)
+
+
+MODEL_GROUP_MISSES = {("E3", -20), ("E3", 20), ("DS3", 0), ("DS3", 20)}
+
+
+@pytest.mark.parametrize("name, pointer, ppm", [
+    pytest.param(name, pointer, ppm, marks=pytest.mark.xfail(strict=True, reason=GROUP_LOOP)
+                 if (name, ppm) in MODEL_GROUP_MISSES else ())
+    for name, pointer in (("E3", 300), ("DS3", 10)) for ppm in (-20, 0, 20)])
+def test_model_loop_jitter_groups(name, pointer, ppm):
+    source = E1Source(7, ppm)
+    chain = C3DropChain(name, source, pointer=pointer)
+    cycles, data, stamps = (np.array(column) for column in zip(*chain.run(260, {})))
+    start, at, phase = jitter.source_phase(cycles, data.astype(np.uint8), stamps, source, f"model {name}",
+                                           260 * MAPPINGS[name].capacity[1])
+    worst, window, _ = jitter.judge(at, phase, start)
+    assert worst <= jitter.LIMIT_UI, f"model {name} at {ppm:+d} ppm: {worst:.3f} UI from frame {window:.0f}"
 
 
 # the phase measurement of top_cases_jitter on model stamps, without the block

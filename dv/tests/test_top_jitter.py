@@ -29,13 +29,13 @@ def test_jitter_groups(ppm):
 # the same measurement on the model's loops alone, at the reset settings
 
 
-@pytest.mark.xfail(strict=True, reason=E1_LOOP)
+@pytest.mark.xfail(strict=True, raises=AssertionError, reason=E1_LOOP)
 def test_model_loop_jitter_e1():
     missed = []
     for k in range(21):
         source = E1Source(100 + k, -50 + 5 * k)
         chain = DropChain(source, pointer=(13 * k) % 140, local=k, visit_phase=k)
-        cycles, stamps, data = (np.array(column) for column in zip(*chain.run(280)))
+        cycles, stamps, data, _ = (np.array(column) for column in zip(*chain.run(280)))
         start, at, phase = jitter.source_phase(cycles, data.astype(np.uint8), stamps, source, "model E1", 1 << 17)
         worst, window, _ = jitter.judge(at, phase, start)
         if worst > jitter.LIMIT_UI:
@@ -47,7 +47,7 @@ MODEL_GROUP_MISSES = {("E3", -20), ("E3", 20), ("DS3", 0), ("DS3", 20)}
 
 
 @pytest.mark.parametrize("name, pointer, ppm", [
-    pytest.param(name, pointer, ppm, marks=pytest.mark.xfail(strict=True, reason=GROUP_LOOP)
+    pytest.param(name, pointer, ppm, marks=pytest.mark.xfail(strict=True, raises=AssertionError, reason=GROUP_LOOP)
                  if (name, ppm) in MODEL_GROUP_MISSES else ())
     for name, pointer in (("E3", 300), ("DS3", 10)) for ppm in (-20, 0, 20)])
 def test_model_loop_jitter_groups(name, pointer, ppm):

@@ -31,7 +31,8 @@ Ports
    * - ``cfg_i``
      - in
      - ``cpd_cfg_lo_t``
-     - Active low-order settings, changed only at a transmit frame start
+     - Active low-order settings, changed only at a transmit frame start. The VC-12 monitor samples them
+       when the frame start of ``beat_i`` reaches its input and uses them for that frame.
    * - ``beat_i``
      - in
      - ``cpd_tx_beat_t``
@@ -500,6 +501,15 @@ delivered exactly once and in order.
      - The run of ``test_lo_rx_vc3`` with ``cfg_i.tim_en`` cleared early in frames 8 and 40 and set again
        early in frames 9 and 41, while the TU-3 shows no TIM. The checks are those of ``test_lo_rx_vc3``, so
        ``vc3_change_o`` must stay quiet across the four changes.
+   * - ``test_lo_rx_own_frame``
+     - The stream of ``test_lo_rx_n1`` up to a few frames after UNEQ on position 17 and TIM on position 20
+       are declared. ``ais_on_uneq`` is set for three frames and ``ais_on_tim`` for three frames that overlap
+       it by one, each change made 300 beats ahead of the frame start at which it is meant to act. The
+       host's flip leads the lane by about 24 beats, and the longer lead gives every position bytes between
+       a flip and its frame start. Every VC-12 byte played up to two frames before the end must equal the
+       reference's, less the bytes of a position whose TIM or UNEQ holds with the enable of that byte's own
+       frame set, and some bytes between a flip and its frame start must be ones that the two readings of the
+       settings treat differently.
    * - ``test_lo_rx_traces``
      - 72 frames at ``N = 1`` of a VC-4 whose TUG-3s 0 and 2 carry TU-3s with different 16-byte traces and
        whose TUG-3 1 carries TU-12s, at a fixed AU-4 pointer and without defects. ``TBL_VC3_J1_RX`` is read in
@@ -594,8 +604,9 @@ enables in ``ho_cfg_i``. The causes that concern a TU-3 are TIM with ``ais_on_ti
 while the source is a line whose status shows LOM and none of those causes. The status runs a few cycles
 ahead of the beats, so the excuse is kept for as long as the slot's beats still carry the squelch, and it
 ends at the first beat without it. A VC-4 in LOM whose squelch also has one of those causes therefore puts
-its TU-3s into AIS, and a TIM or UNEQ shown without its AIS enable leaves them alone. A squelch on a drop
-copy slot that is not sourced from a line is never excused.
+its TU-3s into AIS, and a TIM or UNEQ shown without its AIS enable leaves them alone. The two enables are
+sampled at the frame start of ``beat_i`` and used for that frame, as the HO monitor that set the squelch
+used them. A squelch on a drop copy slot that is not sourced from a line is never excused.
 
 The monitor's beats go to ``vc3_o``. Its frame count (``frame_i``) counts the frame starts of the lane's own
 stream from reset, which equals the transmit frame count because the lane leaves reset with the timing
@@ -817,11 +828,11 @@ TU-3 AIS and TU-3 LOP by its pointer words.
    * - ``cfg_i``
      - in
      - ``cpd_cfg_lo_t``
-     - ``tim_en``, ``ais_on_tim``, ``ais_on_uneq``, ``exc_thr`` and ``deg_thr`` apply
+     - ``tim_en``, ``ais_on_tim``, ``ais_on_uneq``, ``exc_thr`` and ``deg_thr`` apply, sampled at ``fs_i``
    * - ``j1_len64_i``
      - in
      - ``logic``
-     - ``vc3.j1_len64``, 64-byte traces
+     - ``vc3.j1_len64``, 64-byte traces, sampled at ``fs_i``
    * - ``vc3_i``, ``fs_i``, ``upd_*_i``
      - in
      - as ``cpd_lo_tu3``
@@ -1005,6 +1016,11 @@ selector's view shows either. B3 excessive and degraded are not hidden. A VC-3 w
 ``cfg_i.tim_en`` and ``cfg_i.ais_on_tim``) or UNEQ (with ``cfg_i.ais_on_uneq``) holds after a byte has been
 checked issues no beat for that byte on ``vc3_o``.
 
+The monitor samples its settings and ``j1_len64_i`` when ``fs_i`` is set, and each stage switches to the new
+copy as that frame start passes it. A commit therefore takes effect at the first byte of the next frame of the
+lane's own stream, although the lane's bytes lag the transmit frame start at which the host flips the active
+copy. The ``tim_en`` that the publication applies to TIM is sampled at the same frame start.
+
 The accepted traces are kept by ``cpd_lo_vc3_j1`` in one ``cpd_ram_1r1w`` of 3 x ``N`` x 64 words of 24 bits.
 The word of a TUG-3 and byte position holds that byte in each of three banks, which take turns as the accepted
 trace, the previous period and the period being received. Every TUG-3 keeps its three bank numbers, its run
@@ -1071,6 +1087,13 @@ the cycle the reset ends, must return zero with its valid flag clear.
      - 210 frames at ``N = 1`` in 64-byte mode. TUG-3 0 sends the expected trace and raises no TIM, TUG-3 1
        sends another one, raises TIM and has it accepted, and TUG-3 2 stays in LOP. In frame 200 the lane is
        reset for 4 cycles in mid-row, after which both TU-3s acquire again.
+   * - ``test_lo_tu3_own_frame``
+     - 74 frames at ``N = 1`` at fixed pointers. TUG-3 0 sends a foreign trace and has TIM from frame 63,
+       TUG-3 1 sends C2 00 and has UNEQ. The bench changes ``ais_on_tim`` and ``ais_on_uneq`` 24 beats ahead
+       of the frame starts of frames 68, 70 and 71, and the reference applies each change from that frame
+       start. TUG-3 0 must be dropped in frames 68 and 69 only and TUG-3 1 must pass in frames 68 to 70 only,
+       with every monitor beat equal to the reference's, and some bytes of the 24 beats before a flip must
+       be ones that a reading of the settings as the bench flips them would treat differently.
    * - ``test_lo_tu3_large``
      - 9 frames at ``N = 16`` with a different pointer on each of the 48 TUG-3s, increments, decrements and
        NDFs on some of them, AU-AIS on slot 3, squelch on slot 5 and LOM on slot 7. It is marked ``release``.
@@ -1082,15 +1105,15 @@ the cycle the reset ends, must return zero with its valid flag clear.
    * - Command
      - Result
    * - ``pytest dv/unit/test_lo_tu3.py`` (the release case included)
-     - All three runs pass
+     - All four runs pass
    * - Verilator ``-Wall`` and slang on ``cpd_lo_rx`` at ``N = 1`` and ``N = 16``
      - No warnings
    * - ``make cells CELLS_UNIT=cpd_lo_vc3``
-     - 14,007 cells with 1,516 flops and 42 RAM arrays, against 15,784 cells with 1,847 flops and 41 RAM
+     - 14,050 cells with 1,559 flops and 42 RAM arrays, against 15,784 cells with 1,847 flops and 41 RAM
        arrays with the written marks, arm and pending slot AIS bits in flops, and 67,561 cells with 13,931
        flops when all per-TUG-3 state was held in flops
    * - ``make cells CELLS_UNIT=cpd_lo_rx``
-     - 39,233 cells with 2,893 flops and 138 RAM arrays, against 41,008 cells with 3,224 flops and 137 RAM
+     - 39,339 cells with 2,969 flops and 138 RAM arrays, against 41,008 cells with 3,224 flops and 137 RAM
        arrays with those bits in flops, and 92,894 cells with 15,307 flops when all per-TUG-3 state was held
        in flops
 

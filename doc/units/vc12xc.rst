@@ -376,6 +376,11 @@ frames counted like the hold-off (between ``wtr_frames`` - 1 and ``wtr_frames``)
 request returns it to A at the next evaluation, with no wait-to-restore. This covers
 the clear that ends a forced or manual switch to B and a clear written while wait-to-restore runs.
 
+An evaluation reads ``cfg_i`` once, in the cycle in which the lanes' status arrives, and carries
+``revertive``, ``wtr_frames`` and whether a hold-off is set to the decision a cycle later. An evaluation in
+flight when the host flips the active copy therefore uses the old or the new settings throughout, never a mix
+of both. The group selector of each TUG-3 follows the same rule.
+
 Timers
 ~~~~~~
 
@@ -549,6 +554,11 @@ which must agree.
        Each timer must end between its setting and its setting plus one rotation. The harness input
        ``frame_step`` advances the frame count by that many frames every cycle, so a run of 10^8 frames takes
        a few thousand cycles, and the last rotations before each expiry run at one frame per cycle.
+   * - ``sncp_settings_in_flight``
+     - An E1 on B with SD on A, while the settings change between SD ignored and non-revertive and SD
+       enabled and revertive with no wait-to-restore, once in every cycle of the rotation. Either copy keeps
+       B, and only the requests of the first with the revert rule of the second would select A, so the E1
+       must never leave B.
    * - ``sncp_timer_requests``
      - A 3-frame hold-off started and ended by SD alone, an 8-frame hold-off on A started under forced to B
        and still running under manual to A, lockout and a clear, then ending on A's SF, and wait-to-restore
@@ -635,8 +645,8 @@ cell:
      - 8,981
      - 60
    * - Held in RAMs as described here
-     - 17,015
-     - 1,061
+     - 17,040
+     - 1,086
      - 87
 
 At ``N`` = 1 the unit has 11,782 cells and 838 flip-flops, so the flip-flops no longer grow with the number of

@@ -76,11 +76,11 @@ their cases, and these cases now run in ``make test-release``.
    * - Jitter
      - At most 0.25 UI peak-to-peak over any 32 frames without pointer activity, offsets up to 50 ppm, from
        64 frames after the path start
-     - Not met. 0.919 UI worst (E1 58 at +43.5 ppm), and 36 of 63 E1s above 0.25 UI. Every 32-frame window
-       from 64 frames after each E1's first data byte to the end of the run (195 to 198 frames judged), the
-       phase taken against the E1's own source clock with no fitted line. 63 E1s at -50 to +50 ppm dropped
-       from a clean west line on ``tx_clk`` with fixed pointers, copy B dead, ``DESYNC`` at its reset value
-       0x83C61000. Measured at 94decee
+     - Not met. 0.334 UI worst (E1 1 at -48.4 ppm), and 6 of 63 E1s above 0.25 UI, all 38 ppm or more from
+       nominal. Every 32-frame window from 64 frames after each E1's first data byte to the end of the run
+       (195 to 198 frames judged), the phase taken against the E1's own source clock with no fitted line. 63
+       E1s at -50 to +50 ppm dropped from a clean west line on ``tx_clk`` with fixed pointers, copy B dead,
+       ``DESYNC`` at its reset value 0x83C61000. Measured at 84e06b6
      - ``jitter_e1`` (``make test``)
    * - BIP and REI counts
      - Every B1, B2, B3 and V5 count and M1, G1 and V5 REI match the model frame for frame
@@ -1121,13 +1121,15 @@ built, or a weakness found by a test, a review or reasoning.
        fail.
    * - Jitter
      - Missed target. From 64 frames after a path start, at the reset loop settings and with no pointer
-       activity, the E1 phase moves up to 0.919 UI peak-to-peak over 32 frames (36 of 63 E1s above 0.25 UI,
-       ``jitter_e1``), the E3 up to 2.563 UI and the DS3 up to 1.778 UI (``jitter_groups`` at -20, 0 and
-       +20 ppm). Both loops leave acquisition with their period word away from the tributary's rate, and
-       the tracking gains take hundreds of frames to remove the error. Later windows miss as well, by less
-       (0.299 UI from 182 frames after the start at +9.7 ppm, 0.284 UI from 157 frames at +11.3 ppm). The
-       four runs are expected failures. The model's loops alone miss in the same way (14 of 21 E1 offsets,
-       up to 1.019 UI, and E3 and DS3 up to 3.018 UI in ``test_top_jitter.py``). ``tu3_jitter`` sets a longer acquisition (``DESYNC`` 0x32C07800) and
+       activity, the E1 phase moves up to 0.334 UI peak-to-peak over 32 frames (6 of 63 E1s above 0.25 UI, all
+       38 ppm or more from nominal, ``jitter_e1``). The first 64 frames hold at most one C-12 justification,
+       so the E1 loop leaves acquisition without the period word, which the tracking gains then find. The unit
+       bench measures up to 0.431 UI (+45 ppm, ``test_desync_path_start_settling``), and the model up to 0.433
+       UI over 105 runs at 21 offsets and random justification phases
+       (``test_phase_settled_64_frames_after_path_start``, ``test_model_loop_jitter_e1``). The E3 moves up to
+       2.563 UI and the DS3 up to 1.778 UI (``jitter_groups`` at -20, 0 and +20 ppm), because the group loop
+       leaves acquisition with its period word and fill offset away from the tracking steady state. These
+       cases are expected failures. ``tu3_jitter`` sets a longer acquisition (``DESYNC`` 0x32C07800) and
        judges only from frame 130, so it does not measure the target.
    * - Desynchronizer
      - Leak rates other than the fastest are checked against the model's leak steps, with the RTL equal to the
@@ -1136,15 +1138,6 @@ built, or a weakness found by a test, a review or reasoning.
        peak-to-peak from frame 240 with the reset loop settings, and 0.184 UI with the bench's own acquisition
        settings. After an SNCP hand-over a residue under 1 UI is left to the loop, which leaves the settled
        jitter at +50 ppm between 0.19 and 0.25 UI (0.233 UI worst at the top level).
-   * - Desynchronizer
-     - Missed target. Measured against the source from 64 frames after a path start at the reset loop
-       settings, with no fitted line, an E1 moves by up to 0.431 UI within 32 frames in the unit bench
-       (+45 ppm, ``test_desync_path_start_settling``, a strict expected failure). It stays within 0.25 UI
-       from -35 to +15 ppm only. In the model, over 105 runs at 21 offsets and random justification phases,
-       the worst is 0.433 UI from frame 64, 0.308 UI from frame 100 and 0.244 UI from frame 150 (the
-       misses at -50 and +50 ppm of ``test_phase_settled_64_frames_after_path_start`` are strict expected
-       failures too). The first 64 frames hold at most one C-12 justification, so the period word is not
-       known when acquisition ends and settles with the tracking gains.
    * - Mapper
      - An E1 that stops abruptly can cost one counted slip. An upstream that offers a byte one visit later
        than the specification allows leaves about 33 bits of margin from empty (estimate, not measured).

@@ -9,8 +9,8 @@ from model.e1 import UI
 from model.vc3 import MAPPINGS
 from model.vc3_loop import C3DropChain
 
-E1_LOOP = ("the E1 loop leaves acquisition with its period word away from the tributary's rate, and the tracking "
-           "gains take hundreds of frames to remove the error")
+E1_LOOP = ("missed target near +/-50 ppm: the first 64 frames hold at most one C-12 justification, so the E1 loop "
+           "leaves acquisition without the period word and the tracking gains find it")
 GROUP_LOOP = ("the group loop leaves acquisition with its period word and fill offset away from the tracking "
               "steady state")
 

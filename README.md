@@ -63,7 +63,7 @@ and commit.
 | Framing | Within 4 frames at any bit offset | 1.96 to 2.09 frames with a false A1/A2 word one bit off (STM-16: 2.00 to 2.11) |
 | MSP and SNCP | Move within 1 frame, tributaries clean within 8 | MSP moved in 0.99 frames with E1s clean within 6.53, SNCP in 0.02 with E1s clean in 0.05 |
 | E1 pointer leak | Steps of at most 1/8 UI, absorbed within 64 frames | Step 0.125 UI, within 0.18 UI of the final phase after 64 frames |
-| E1 jitter | 0.25 UI peak-to-peak over any 32 frames | Not met. 0.919 UI worst over every 32-frame window from 64 frames after the path start, 63 E1s at -50 to +50 ppm, reset loop settings, `make test` (`jitter_e1`) |
+| E1 jitter | 0.25 UI peak-to-peak over any 32 frames | Not met. 0.334 UI worst (6 of 63 E1s above 0.25 UI) over every 32-frame window from 64 frames after the path start, 63 E1s at -50 to +50 ppm, reset loop settings, `make test` (`jitter_e1`) |
 | BIP and REI | Equal to the model frame for frame | Equal for E1s and VC-3s, across MSP and SNCP switches |
 | Bit integrity | Every bit once and in order | 63 E1s at -50 to +50 ppm, and an E3 and a DS3 beside 21 E1s at -20, 0 and +20 ppm and at STM-16 |
 | E3 and DS3 leak | Steps of at most 1/8 UI, absorbed within 64 frames | Within 0.044 UI of the predicted move, also at AU-4 pointer 562 and with an AU-4 adjustment in the same frame |

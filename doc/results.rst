@@ -1129,7 +1129,7 @@ built, or a weakness found by a test, a review or reasoning.
        (``test_phase_settled_64_frames_after_path_start``, ``test_model_loop_jitter_e1``). The E3 moves up to
        2.563 UI and the DS3 up to 1.778 UI (``jitter_groups`` at -20, 0 and +20 ppm), because the group loop
        leaves acquisition with its period word and fill offset away from the tracking steady state. These
-       cases are expected failures. ``tu3_jitter`` sets a longer acquisition (``DESYNC`` 0x32C07800) and
+       cases are expected failures. ``tu3_jitter`` sets a longer acquisition (``DESYNC`` 0x32C67800) and
        judges only from frame 130, so it does not measure the target.
    * - Desynchronizer
      - Leak rates other than the fastest are checked against the model's leak steps, with the RTL equal to the

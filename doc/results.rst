@@ -1185,14 +1185,20 @@ built, or a weakness found by a test, a review or reasoning.
        is not kept within 0.25 UI (``test_line_offset_jitter_on_the_model``, two expected failures on the
        model, unchanged by the new credits).
    * - E3 and DS3
-     - At the bench's loop settings (``acq_frames`` = 120) the group loop ends acquisition before its
-       integral term has settled from the re-centre, and the 0 ppm DS3 group of ``test_desync_c3_ds3`` leaves
-       it with its period 1.3 ppm off. In tracking that becomes a phase drift of 0.25 UI between the frames
-       before its AU-4 increment at frame 160 and frame 224, with a time constant of about 90 frames, in a run
-       without any adjustment as well. It stays within the jitter target, and the test holds the adjustment
-       against that run (0.045 UI), so the drift is reported (0.298 UI against the phase before the
-       adjustment) but no check fails. After an AU-4 increment at -20 ppm the largest step is 0.125 UI,
-       exactly the limit.
+     - The group acquisition (52 frames) settles within 64 frames of a path start at reset on the model's
+       sources, at most 0.247 UI over every 32 frames from frame 64 at -20 to +20 ppm (E3 and DS3, TU-3
+       pointers 0, 300, 600 and 764). A path started while the tributary's mapper runs is not held as well,
+       because the period word that the acquisition leaves depends on where the E3 justification steps fall.
+       With the path started 8.71 frames after reset the E3 moves 0.285, 0.375, 0.258, 0.438 and 0.313 UI over
+       32 frames from 64 frames after its data began at -20, -5, +2, +5 and +20 ppm (strict expected failures
+       of ``test_group_loop_settles_after_a_path_start_in_traffic``), and other start instants give up to
+       0.55 UI. The DS3 and the E3 at 0 ppm meet the target there. A tributary offset that the input shows
+       only some time after the path start is not acquired in time. The E3 mapper of the unit bench holds the nominal rate for
+       about 45 frames after its start at -20 ppm, so ``test_desync_c3_e3`` is a strict expected failure
+       (2.124 UI at -20 ppm and 0.334 UI at +20 ppm over 32 frames from frame 64, and still 1.244 UI at
+       -20 ppm from frame 124). The block's own C-3 mapper does not start that way. A longer acquisition
+       that would follow such a start follows the single-UI steps of the near-nominal E3 as well, and misses
+       the target there (up to 0.375 UI with 56 and 0.438 UI with 60 frames of acquisition on the model).
    * - E3 and DS3
      - The lanes' 128-frame B3 blocks count the lane's own frame starts since reset, which match the transmit
        frame count only when both leave reset together. The J1 trace engine clears a period at each AIS or

@@ -242,11 +242,11 @@ rows on slips, C bits and counters on the RTL of this tree. The cases marked rel
    * - Jitter
      - 0.25 UI peak-to-peak over any 32 frames without pointer activity, tributaries up to 20 ppm, from 64
        frames after the path start
-     - Not met. E3 2.563, 1.125 and 0.376 UI and DS3 1.368, 0.250 and 1.778 UI at -20, 0 and +20 ppm. Every
-       32-frame window from 64 frames after the group's first data byte to the end of the run (196 frames
-       judged), the phase taken against the tributary's own source clock with no fitted line. Both groups
-       dropped from clean TU-3s on a west line on ``tx_clk``, copy B dead, ``DESYNC`` at its reset value
-       0x83C61000. Measured at 94decee
+     - Not met by the E3 at -20 and +20 ppm. E3 0.285, 0.000 and 0.253 UI and DS3 0.157, 0.000 and 0.125 UI
+       at -20, 0 and +20 ppm. Every 32-frame window from 64 frames after the group's first data byte to the
+       end of the run (196 frames judged), the phase taken against the tributary's own source clock with no
+       fitted line. Both groups dropped from clean TU-3s on a west line on ``tx_clk``, copy B dead,
+       ``DESYNC`` at its reset value 0x83C61000. Measured at f8da769
      - ``jitter_groups`` (``make test``)
    * - Protection
      - The group's selector moves within 1 frame of the defect and the tributary resumes within 8 frames
@@ -1126,11 +1126,12 @@ built, or a weakness found by a test, a review or reasoning.
        so the E1 loop leaves acquisition without the period word, which the tracking gains then find. The unit
        bench measures up to 0.431 UI (+45 ppm, ``test_desync_path_start_settling``), and the model up to 0.433
        UI over 105 runs at 21 offsets and random justification phases
-       (``test_phase_settled_64_frames_after_path_start``, ``test_model_loop_jitter_e1``). The E3 moves up to
-       2.563 UI and the DS3 up to 1.778 UI (``jitter_groups`` at -20, 0 and +20 ppm), because the group loop
-       leaves acquisition with its period word and fill offset away from the tracking steady state. These
-       cases are expected failures. ``tu3_jitter`` sets a longer acquisition (``DESYNC`` 0x32C67800) and
-       judges only from frame 130, so it does not measure the target.
+       (``test_phase_settled_64_frames_after_path_start``, ``test_model_loop_jitter_e1``). The E3 moves 0.285
+       UI at -20 ppm and 0.253 UI at +20 ppm (``jitter_groups``), because the period word that the group
+       acquisition leaves depends on where the E3 justification steps fall when the path starts (the E3 and
+       DS3 rows below give the model's figures). The DS3 meets the target. These cases are expected failures.
+       ``tu3_jitter`` sets ``DESYNC`` to 0x32C67800 rather than its reset value and judges only from frame
+       130, so it does not measure the target.
    * - Desynchronizer
      - Leak rates other than the fastest are checked against the model's leak steps, with the RTL equal to the
        model stamp for stamp, and not by phase against the source, and full absorption is run only at the

@@ -11,8 +11,8 @@ from model.vc3_loop import C3DropChain
 
 E1_LOOP = ("missed target near +/-50 ppm: the first 64 frames hold at most one C-12 justification, so the E1 loop "
            "leaves acquisition without the period word and the tracking gains find it")
-GROUP_LOOP = ("the group loop leaves acquisition with its period word and fill offset away from the tracking "
-              "steady state")
+GROUP_LOOP = ("missed target at +/-20 ppm: the E3 leaves the group acquisition with its period word about 1 ppm "
+              "from the tributary's rate, which the tracking gains remove over hundreds of frames")
 
 
 @pytest.mark.xfail(strict=True, reason=E1_LOOP)
@@ -20,8 +20,10 @@ def test_jitter_e1():
     top_sim.run("jitter_e1", n=1, seed=7, frames=330, module="top_cases_jitter")
 
 
-@pytest.mark.parametrize("ppm", [pytest.param(ppm, marks=pytest.mark.xfail(strict=True, reason=GROUP_LOOP))
-                                 for ppm in (-20, 0, 20)])
+GROUP_MISS = pytest.mark.xfail(strict=True, reason=GROUP_LOOP)
+
+
+@pytest.mark.parametrize("ppm", [pytest.param(-20, marks=GROUP_MISS), 0, pytest.param(20, marks=GROUP_MISS)])
 def test_jitter_groups(ppm):
     top_sim.run("jitter_groups", n=1, seed=8, frames=320, plusargs=[f"+vc3_ppm={ppm}"], module="top_cases_jitter")
 
@@ -43,13 +45,8 @@ def test_model_loop_jitter_e1():
     assert not missed, f"{len(missed)} of 21 offsets: " + ", ".join(missed)
 
 
-MODEL_GROUP_MISSES = {("E3", -20), ("E3", 20), ("DS3", 0), ("DS3", 20)}
-
-
-@pytest.mark.parametrize("name, pointer, ppm", [
-    pytest.param(name, pointer, ppm, marks=pytest.mark.xfail(strict=True, raises=AssertionError, reason=GROUP_LOOP)
-                 if (name, ppm) in MODEL_GROUP_MISSES else ())
-    for name, pointer in (("E3", 300), ("DS3", 10)) for ppm in (-20, 0, 20)])
+@pytest.mark.parametrize("name, pointer", [("E3", 300), ("DS3", 10)])
+@pytest.mark.parametrize("ppm", [-20, 0, 20])
 def test_model_loop_jitter_groups(name, pointer, ppm):
     source = E1Source(7, ppm)
     chain = C3DropChain(name, source, pointer=pointer)

@@ -67,7 +67,7 @@ and commit.
 | BIP and REI | Equal to the model frame for frame | Equal for E1s and VC-3s, across MSP and SNCP switches |
 | Bit integrity | Every bit once and in order | 63 E1s at -50 to +50 ppm, and an E3 and a DS3 beside 21 E1s at -20, 0 and +20 ppm and at STM-16 |
 | E3 and DS3 leak | Steps of at most 1/8 UI, absorbed within 64 frames | Within 0.044 UI of the predicted move, also at AU-4 pointer 562 and with an AU-4 adjustment in the same frame |
-| E3 and DS3 jitter | 0.25 UI peak-to-peak over any 32 frames | Not met. E3 up to 2.563 UI and DS3 up to 1.778 UI over every 32-frame window from 64 frames after the path start, -20, 0 and +20 ppm, reset loop settings, `make test` (`jitter_groups`) |
+| E3 and DS3 jitter | 0.25 UI peak-to-peak over any 32 frames | Not met by the E3 at +/-20 ppm (0.285 UI), DS3 up to 0.157 UI, over every 32-frame window from 64 frames after the path start, -20, 0 and +20 ppm, reset loop settings, `make test` (`jitter_groups`) |
 | Synthesis | 311.04 MHz at WC and BC, STM-16 | Met, `tx_clk` +503.5 ps at WC, hold +3.2 ps at BC, 381,850 cells (release 323,602), `make synth` at dfdbcb0 |
 
 ## Build and test

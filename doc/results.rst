@@ -80,7 +80,7 @@ their cases, and these cases now run in ``make test-release``.
        nominal. Every 32-frame window from 64 frames after each E1's first data byte to the end of the run
        (195 to 198 frames judged), the phase taken against the E1's own source clock with no fitted line. 63
        E1s at -50 to +50 ppm dropped from a clean west line on ``tx_clk`` with fixed pointers, copy B dead,
-       ``DESYNC`` at its reset value 0x83C61000. Measured at 84e06b6
+       ``DESYNC`` at its reset value 0x83C61000. Measured at 9d54ca9
      - ``jitter_e1`` (``make test``)
    * - BIP and REI counts
      - Every B1, B2, B3 and V5 count and M1, G1 and V5 REI match the model frame for frame
@@ -246,7 +246,7 @@ rows on slips, C bits and counters on the RTL of this tree. The cases marked rel
        at -20, 0 and +20 ppm. Every 32-frame window from 64 frames after the group's first data byte to the
        end of the run (196 frames judged), the phase taken against the tributary's own source clock with no
        fitted line. Both groups dropped from clean TU-3s on a west line on ``tx_clk``, copy B dead,
-       ``DESYNC`` at its reset value 0x83C61000. Measured at f8da769
+       ``DESYNC`` at its reset value 0x83C61000. Measured at 9d54ca9
      - ``jitter_groups`` (``make test``)
    * - Protection
      - The group's selector moves within 1 frame of the defect and the tributary resumes within 8 frames

@@ -101,13 +101,13 @@ Release 1.0 is the block without its E3 and DS3 modes, at commit 2faaa42. Every 
 was met there as then measured, with the E1 jitter judged over frames 260 to 360 of a looped run rather than
 from 64 frames after the path start. `doc/results.rst` lists its layouts and their two misses.
 
-The E3 and DS3 modes are in `cpd_top` and meet their targets in the small build except jitter, whose cases are
-expected failures, and their other cases in `make test` and `make test-release` pass. At STM-16 their
-per-TUG-3 and per-group state is held in RAM, and `make cells` counts 18.9% more cells than the release.
-`make pnr` meets every target on the current RTL of `cpd_mapper` and `cpd_host`, and `cpd_vc12_xc` misses hold
-at BC by 1.7 ps. The modes are not yet a release, because `cpd_lo_rx` and `cpd_desync` have not been laid out
-on their current RTL and `make synth` has not been run on it. The known issues of `doc/results.rst` list what
-is left.
+The E3 and DS3 modes are in `cpd_top` and meet their targets in the small build except the jitter of the E3 at
+-20 and +20 ppm, whose cases are expected failures, and their other cases in `make test` and
+`make test-release` pass. At STM-16 their per-TUG-3 and per-group state is held in RAM, and `make cells`
+counts 18.9% more cells than the release. `make pnr` meets every target on the current RTL of `cpd_mapper` and
+`cpd_host`, and `cpd_vc12_xc` misses hold at BC by 1.7 ps. The modes are not yet a release, because
+`cpd_lo_rx` and `cpd_desync` have not been laid out on their current RTL and `make synth` has not been run on
+it. The known issues of `doc/results.rst` list what is left.
 
 ## Repository
 

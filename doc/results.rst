@@ -1081,6 +1081,19 @@ built, or a weakness found by a test, a review or reasoning.
 
    * - Area
      - Issue
+   * - Resets
+     - The ``async_fifo`` prove task does not finish within its 900 s timeout, so ``make formal`` fails on
+       it. Its harness gives each side a free reset and follows the tracked word through the flush rules
+       of :doc:`units/common`. In a separate run with a longer limit, ``abc pdr`` reached frame 72 after
+       30 minutes without a counterexample, which rules out a failure within about 70 steps only. The
+       cover task passes, and the Verilator run of the harness passes with 19 tracked words delivered and
+       27 discarded in 48 rounds.
+   * - Resets
+     - When a receive domain leaves reset, ``cpd_cfg_cdc`` loads the snapshot at once, without the wait that
+       a staged copy has. A transmit reset that asserts within a receive cycle of that load can clear the
+       snapshot while it is sampled and leave a mix of two configurations in the receive copy until the
+       next commit. The formal harness does not see it, because it does not model a flop that samples a
+       changing input.
    * - MSP
      - Every MSP switch is a hit of about 5.5 frames on the E1s of the moved VC-4s, even between two healthy
        lines. No bit is repeated only while the new line's copy lags by less than 5 frames (1,280 UI), and a

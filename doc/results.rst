@@ -74,10 +74,14 @@ their cases, and these cases now run in ``make test-release``.
      - ``pointer_leak``, ``test_desync.py`` (``test_desync_leak_rates_and_overflow`` for the leak rates and
        the overflow)
    * - Jitter
-     - At most 0.25 UI peak-to-peak over any 32 frames without pointer activity, offsets up to 50 ppm
-     - 0.196 UI worst over frames 260 to 360 of a looped run at -50 to +50 ppm. 0.222 UI over frames 62 to
-       110 of the drop path at +/-20 ppm line offsets
-     - ``jitter_settled``, ``drop_path``
+     - At most 0.25 UI peak-to-peak over any 32 frames without pointer activity, offsets up to 50 ppm, from
+       64 frames after the path start
+     - Not met. 0.334 UI worst (E1 1 at -48.4 ppm), and 6 of 63 E1s above 0.25 UI, all 38 ppm or more from
+       nominal. Every 32-frame window from 64 frames after each E1's first data byte to the end of the run
+       (195 to 198 frames judged), the phase taken against the E1's own source clock with no fitted line. 63
+       E1s at -50 to +50 ppm dropped from a clean west line on ``tx_clk`` with fixed pointers, copy B dead,
+       ``DESYNC`` at its reset value 0x83C61000. Measured at 9d54ca9
+     - ``jitter_e1`` (``make test``)
    * - BIP and REI counts
      - Every B1, B2, B3 and V5 count and M1, G1 and V5 REI match the model frame for frame
      - B1, B2, B3, M1 and G1 REI equal the model for bursts of 1 to 6 errors. V5 BIP-2 equal at 63 of 63
@@ -130,9 +134,6 @@ their cases, and these cases now run in ``make test-release``.
        frames later
      - ``section_status``, ``tx_k_overrides``, ``j2_crc``, ``k_after_rx_reset``
 
-The loop case also reports 0.547 UI peak-to-peak against the ingress arrival times over frames 60 to 100,
-before the loop has settled. That figure is printed and not held to the target.
-
 The MSP hit is kept from the far end and the host. In ``msp_matrix_h4_0`` to ``msp_matrix_h4_3`` no E1 sent
 V5 RDI on the transmit line from 2 frames before to 12 frames after any forced, manual or SD switch between
 healthy lines, ``TBL_LO_STS`` word 0 bit 15 showed the hit from about 0.02 to 5.12 frames after the switch
@@ -148,8 +149,8 @@ E3 and DS3 targets
 
 The E3 and DS3 cases run in the small build with an E3 group in TUG-3 0, a DS3 group in TUG-3 1 and 21 E1s in
 TUG-3 2. The figures below were logged by the cases named in the last column, run with pytest as
-``make test`` and ``make test-release`` run them. The rows on bit integrity, BIP and REI, jitter, protection
-and line offset were measured on the first integration of the E3 and DS3 units (commit eee167d), and their
+``make test`` and ``make test-release`` run them. The rows on bit integrity, BIP and REI, protection and line
+offset were measured on the first integration of the E3 and DS3 units (commit eee167d), and their
 cases pass unchanged on the redesigned RTL of this tree, where they were not measured again. The rows on leak
 credits, closure cases and LOM were measured on the redesigned RTL (commits 6f10380 and 95b298f), and the
 rows on slips, C bits and counters on the RTL of this tree. The cases marked release run in
@@ -239,11 +240,14 @@ rows on slips, C bits and counters on the RTL of this tree. The cases marked rel
        equal to the model frame for frame and the add G1 REI carrying copy B's errors only
      - ``large_tu3_loop_short``, ``large_copy_b_counts``
    * - Jitter
-     - 0.25 UI peak-to-peak over any 32 frames without pointer activity, tributaries up to 20 ppm
-     - 0.107 to 0.188 UI from frame 130 with the line on ``tx_clk``, at 0 ppm in ``make test`` and at -20
-       and +20 ppm in ``make test-release``. The phase cases set ``DESYNC`` to 0x32C07800 (fastest leak and a
-       longer acquisition), because at the reset settings the group loop takes over 200 frames to settle
-     - ``tu3_jitter``
+     - 0.25 UI peak-to-peak over any 32 frames without pointer activity, tributaries up to 20 ppm, from 64
+       frames after the path start
+     - Not met by the E3 at -20 and +20 ppm. E3 0.285, 0.000 and 0.253 UI and DS3 0.157, 0.000 and 0.125 UI
+       at -20, 0 and +20 ppm. Every 32-frame window from 64 frames after the group's first data byte to the
+       end of the run (196 frames judged), the phase taken against the tributary's own source clock with no
+       fitted line. Both groups dropped from clean TU-3s on a west line on ``tx_clk``, copy B dead,
+       ``DESYNC`` at its reset value 0x83C61000. Measured at 9d54ca9
+     - ``jitter_groups`` (``make test``)
    * - Protection
      - The group's selector moves within 1 frame of the defect and the tributary resumes within 8 frames
      - The selector moved in the same frame as the declaration on E3 AIS, DS3 LOP and LOS of the working
@@ -1128,6 +1132,19 @@ built, or a weakness found by a test, a review or reasoning.
        B2 excessive, and MSP SF, one frame before MS-AIS is declared. An M1 count from just before a signal
        fail is still sent in the first M1 after it, because the count belongs to a frame received before the
        fail.
+   * - Jitter
+     - Missed target. From 64 frames after a path start, at the reset loop settings and with no pointer
+       activity, the E1 phase moves up to 0.334 UI peak-to-peak over 32 frames (6 of 63 E1s above 0.25 UI, all
+       38 ppm or more from nominal, ``jitter_e1``). The first 64 frames hold at most one C-12 justification,
+       so the E1 loop leaves acquisition without the period word, which the tracking gains then find. The unit
+       bench measures up to 0.431 UI (+45 ppm, ``test_desync_path_start_settling``), and the model up to 0.433
+       UI over 105 runs at 21 offsets and random justification phases
+       (``test_phase_settled_64_frames_after_path_start``, ``test_model_loop_jitter_e1``). The E3 moves 0.285
+       UI at -20 ppm and 0.253 UI at +20 ppm (``jitter_groups``), because the period word that the group
+       acquisition leaves depends on where the E3 justification steps fall when the path starts (the E3 and
+       DS3 rows below give the model's figures). The DS3 meets the target. These cases are expected failures.
+       ``tu3_jitter`` sets ``DESYNC`` to 0x32C67800 rather than its reset value and judges only from frame
+       130, so it does not measure the target.
    * - Desynchronizer
      - Leak rates other than the fastest are checked against the model's leak steps, with the RTL equal to the
        model stamp for stamp, and not by phase against the source, and full absorption is run only at the
@@ -1135,15 +1152,6 @@ built, or a weakness found by a test, a review or reasoning.
        peak-to-peak from frame 240 with the reset loop settings, and 0.184 UI with the bench's own acquisition
        settings. After an SNCP hand-over a residue under 1 UI is left to the loop, which leaves the settled
        jitter at +50 ppm between 0.19 and 0.25 UI (0.233 UI worst at the top level).
-   * - Desynchronizer
-     - Missed target. Measured against the source from 64 frames after a path start at the reset loop
-       settings, with no fitted line, an E1 moves by up to 0.431 UI within 32 frames in the unit bench
-       (+45 ppm, ``test_desync_path_start_settling``, a strict expected failure). It stays within 0.25 UI
-       from -35 to +15 ppm only. In the model, over 105 runs at 21 offsets and random justification phases,
-       the worst is 0.433 UI from frame 64, 0.308 UI from frame 100 and 0.244 UI from frame 150 (the
-       misses at -50 and +50 ppm of ``test_phase_settled_64_frames_after_path_start`` are strict expected
-       failures too). The first 64 frames hold at most one C-12 justification, so the period word is not
-       known when acquisition ends and settles with the tracking gains.
    * - Mapper
      - An E1 that stops abruptly can cost one counted slip. An upstream that offers a byte one visit later
        than the specification allows leaves about 33 bits of margin from empty (estimate, not measured).

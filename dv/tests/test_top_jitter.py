@@ -1,0 +1,97 @@
+import numpy as np
+import pytest
+
+import top_cases_jitter as jitter
+import top_sim
+from model import E1Source
+from model.desync import DropChain
+from model.e1 import UI
+from model.vc3 import MAPPINGS
+from model.vc3_loop import C3DropChain
+
+E1_LOOP = ("missed target near +/-50 ppm: the first 64 frames hold at most one C-12 justification, so the E1 loop "
+           "leaves acquisition without the period word and the tracking gains find it")
+GROUP_LOOP = ("missed target at +/-20 ppm: the E3 leaves the group acquisition with its period word about 1 ppm "
+              "from the tributary's rate, which the tracking gains remove over hundreds of frames")
+
+
+@pytest.mark.xfail(strict=True, reason=E1_LOOP)
+def test_jitter_e1():
+    top_sim.run("jitter_e1", n=1, seed=7, frames=330, module="top_cases_jitter")
+
+
+GROUP_MISS = pytest.mark.xfail(strict=True, reason=GROUP_LOOP)
+
+
+@pytest.mark.parametrize("ppm", [pytest.param(-20, marks=GROUP_MISS), 0, pytest.param(20, marks=GROUP_MISS)])
+def test_jitter_groups(ppm):
+    top_sim.run("jitter_groups", n=1, seed=8, frames=320, plusargs=[f"+vc3_ppm={ppm}"], module="top_cases_jitter")
+
+
+# the same measurement on the model's loops alone, at the reset settings
+
+
+@pytest.mark.xfail(strict=True, raises=AssertionError, reason=E1_LOOP)
+def test_model_loop_jitter_e1():
+    missed = []
+    for k in range(21):
+        source = E1Source(100 + k, -50 + 5 * k)
+        chain = DropChain(source, pointer=(13 * k) % 140, local=k, visit_phase=k)
+        cycles, stamps, data, _ = (np.array(column) for column in zip(*chain.run(280)))
+        start, at, phase = jitter.source_phase(cycles, data.astype(np.uint8), stamps, source, "model E1", 1 << 17)
+        worst, window, _ = jitter.judge(at, phase, start)
+        if worst > jitter.LIMIT_UI:
+            missed.append(f"{-50 + 5 * k:+d} ppm {worst:.3f} UI from frame {window:.0f}")
+    assert not missed, f"{len(missed)} of 21 offsets: " + ", ".join(missed)
+
+
+@pytest.mark.parametrize("name, pointer", [("E3", 300), ("DS3", 10)])
+@pytest.mark.parametrize("ppm", [-20, 0, 20])
+def test_model_loop_jitter_groups(name, pointer, ppm):
+    source = E1Source(7, ppm)
+    chain = C3DropChain(name, source, pointer=pointer)
+    cycles, data, stamps = (np.array(column) for column in zip(*chain.run(260, {})))
+    start, at, phase = jitter.source_phase(cycles, data.astype(np.uint8), stamps, source, f"model {name}",
+                                           260 * MAPPINGS[name].capacity[1])
+    worst, window, _ = jitter.judge(at, phase, start)
+    assert worst <= jitter.LIMIT_UI, f"model {name} at {ppm:+d} ppm: {worst:.3f} UI from frame {window:.0f}"
+
+
+# the phase measurement of top_cases_jitter on model stamps, without the block
+
+def _egress(source, bytes_out, ais=40, wander=None):
+    """Cycles, data and stamps of an ideal egress after all-ones bytes, the first data byte starting with ones."""
+    first = 29
+    bits = source.bits(first - 5, 8 * bytes_out)
+    bits[:5] = 1
+    data = np.concatenate([np.full(ais, 0xFF, np.uint8), np.packbits(bits)])
+    instants = 5000.0 + (first - 5 + 8 * np.arange(bytes_out)) * UI / float(source.rate)
+    if wander is not None:
+        instants = instants + wander(np.arange(bytes_out)) * UI
+    times = np.concatenate([instants[0] - 128.0 * np.arange(ais, 0, -1), instants])
+    stamps = np.floor(times).astype(np.int64) % 65536
+    cycles = np.floor((times - 400.0) * 1215 / 2048).astype(np.int64)
+    return cycles, data, stamps
+
+
+def test_phase_measure_on_model_stamps():
+    source = E1Source(3, 43.5)
+    frame_bytes = 32
+    cycles, data, stamps = _egress(source, 200 * frame_bytes)
+    start, at, phase = jitter.source_phase(cycles, data, stamps, source, "ideal", 1 << 16)
+    assert start == cycles[40]
+    worst, _, judged = jitter.judge(at, phase, start)
+    assert worst <= 1 / 16 and judged >= jitter.JUDGED_FRAMES
+
+    # a 0.3 UI step at frame 150 is seen in the window that holds it, and a short run cannot be judged
+    cycles, data, stamps = _egress(source, 200 * frame_bytes, wander=lambda k: 0.3 * (k >= 150 * frame_bytes))
+    start, at, phase = jitter.source_phase(cycles, data, stamps, source, "step", 1 << 16)
+    worst, window, _ = jitter.judge(at, phase, start)
+    assert 0.29 <= worst <= 0.3 + 1 / 16 and 150 - 32 - 1 <= window <= 150
+    with pytest.raises(AssertionError):
+        jitter.judge(at[:150 * frame_bytes], phase[:150 * frame_bytes], start)
+
+    # a skipped byte breaks the sequence
+    data = np.delete(data, 1000)
+    with pytest.raises(AssertionError):
+        jitter.source_phase(cycles[:-1], data, stamps[:-1], source, "skip", 1 << 16)

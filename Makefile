@@ -77,7 +77,7 @@ FORMAL_TASKS := $(foreach f,$(FORMAL_SBY),$(addprefix $(basename $(notdir $(f)))
 .PHONY: formal
 formal:
 	@mkdir -p build/formal
-	@echo "formal: prove tasks are unbounded proofs (abc pdr), cover tasks are bounded by the depth in each .sby"
+	@echo "formal: prove tasks are unbounded proofs, bmc and cover tasks are bounded by the depth in each .sby"
 	@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(addprefix formal-,$(FORMAL_TASKS))
 
 formal-%:

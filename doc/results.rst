@@ -1078,12 +1078,12 @@ built, or a weakness found by a test, a review or reasoning.
    * - Area
      - Issue
    * - Resets
-     - The ``async_fifo`` prove task does not finish within its 900 s timeout, so ``make formal`` fails on
-       it. Its harness gives each side a free reset and follows the tracked word through the flush rules
-       of :doc:`units/common`. In a separate run with a longer limit, ``abc pdr`` reached frame 72 after
-       30 minutes without a counterexample, which rules out a failure within about 70 steps only. The
-       cover task passes, and the Verilator run of the harness passes with 19 tracked words delivered and
-       27 discarded in 48 rounds.
+     - The unbounded proof of ``cpd_async_fifo`` is open. Its harness gives each side a free reset and
+       follows the tracked word through the flush rules of :doc:`units/common`, but neither ``abc pdr``
+       nor k-induction converges on it, so ``make formal`` runs a bounded check of 52 steps instead
+       (26 edges of each clock). A fault that needs a longer history, such as one at the end of the write
+       side's hold after a read reset or in a second flush, is not excluded by it. The Verilator run of the harness passes with 19
+       tracked words delivered and 27 discarded in 48 rounds.
    * - Resets
      - When a receive domain leaves reset, ``cpd_cfg_cdc`` loads the snapshot at once, without the wait that
        a staged copy has. A transmit reset that asserts within a receive cycle of that load can clear the

@@ -746,8 +746,8 @@ environments and the faults each was shown to catch.
 
    * - Proof
      - Kind and size
-   * - Asynchronous FIFO
-     - Unbounded
+   * - Asynchronous FIFO, under any reset order
+     - Bounded, 52 steps from reset (see the known issues)
    * - Gray-pointer synchronizer
      - Unbounded
    * - Reset synchronizer

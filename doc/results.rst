@@ -1186,12 +1186,13 @@ built, or a weakness found by a test, a review or reasoning.
        32 frames from 64 frames after its data began at -20, -5, +2, +5 and +20 ppm (strict expected failures
        of ``test_group_loop_settles_after_a_path_start_in_traffic``), and other start instants give up to
        0.55 UI. The DS3 and the E3 at 0 ppm meet the target there. A tributary offset that the input shows
-       only some time after the path start is not acquired in time. The E3 mapper of the unit bench holds the nominal rate for
-       about 45 frames after its start at -20 ppm, so ``test_desync_c3_e3`` is a strict expected failure
-       (2.124 UI at -20 ppm and 0.334 UI at +20 ppm over 32 frames from frame 64, and still 1.244 UI at
-       -20 ppm from frame 124). The block's own C-3 mapper does not start that way. A longer acquisition
-       that would follow such a start follows the single-UI steps of the near-nominal E3 as well, and misses
-       the target there (up to 0.375 UI with 56 and 0.438 UI with 60 frames of acquisition on the model).
+       only some time after the path start is not acquired in time. The E3 mapper of the unit bench holds
+       the nominal rate for about 45 frames after its start at -20 ppm, so
+       ``test_desync_c3_e3_reset_settings`` is a strict expected failure (2.124 UI at -20 ppm and 0.334 UI at
+       +20 ppm over 32 frames from frame 64). With ``acq_frames`` = 120 the group acquires for 120 frames and
+       ``test_desync_c3_e3`` meets the target from frame 124 (at most 0.154 UI). The block's own C-3 mapper
+       does not start that way. A 56 or 60-frame acquisition follows the single-UI steps of the near-nominal
+       E3 as well, and misses the target there (up to 0.375 and 0.438 UI on the model).
    * - E3 and DS3
      - The lanes' 128-frame B3 blocks count the lane's own frame starts since reset, which match the transmit
        frame count only when both leave reset together. The J1 trace engine clears a period at each AIS or

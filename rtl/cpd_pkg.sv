@@ -932,6 +932,11 @@ package cpd_pkg;
     return (GROUP_CENTRE_BYTES << 7) + group_start_lead(mode);
   endfunction
 
+  // a host that asks for a longer acquisition gets it, never a shorter one
+  function automatic logic [7:0] group_acq_frames(input logic [7:0] acq_frames);
+    return (acq_frames > 8'(GROUP_ACQ_FRAMES)) ? acq_frames : 8'(GROUP_ACQ_FRAMES);
+  endfunction
+
   // status and events gathered at the top for the alarm tree, transmit domain
   typedef struct packed {
     cpd_line_sts_t [1:0]          line;

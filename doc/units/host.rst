@@ -422,7 +422,7 @@ Both copies leave reset with the values in the table below.
      -
      - 15:8
      - 16
-     - ``desync.acq_frames``
+     - ``desync.acq_frames``, frames of E1 acquisition, and of group acquisition where above 52
    * -
      -
      - 19:16
@@ -437,12 +437,12 @@ Both copies leave reset with the values in the table below.
      -
      - 27:24
      - 3
-     - ``desync.acq_kp_shift``
+     - ``desync.acq_kp_shift``, E1 only
    * -
      -
      - 31:28
      - 8
-     - ``desync.acq_ki_shift``
+     - ``desync.acq_ki_shift``, E1 only
    * - 0x01E0
      - ``MAPPER``
      - 7:0

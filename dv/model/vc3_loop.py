@@ -227,7 +227,7 @@ class GroupLoop:
             s.acc = 0
             s.avg = 0
             s.seen = pub.phi
-            s.acq = ACQ_FRAMES
+            s.acq = max(ACQ_FRAMES, self.cfg.acq_frames)
             s.ais = 0
             return True
         s.ais = 1
@@ -301,7 +301,7 @@ class GroupLoop:
             s.avg += (e - s.avg) >> SMOOTH
             big = s.avg << 16
             # proportional pull-in, then a fast integral, then tracking
-            if s.acq > ACQ_FRAMES - PULL_FRAMES:
+            if s.acq > max(ACQ_FRAMES, cfg.acq_frames) - PULL_FRAMES:
                 kp, ki = PULL_KP, None
             elif s.acq:
                 kp, ki = ACQ_KP, ACQ_KI

@@ -126,7 +126,7 @@ module cpd_desync_gloop
 
   always_comb begin
     big_w  = wide_t'(err_q) <<< GAIN_SHIFT;
-    pull_w = (r2.st.acq > 8'(GROUP_ACQ_FRAMES - GROUP_PULL_FRAMES));
+    pull_w = (r2.st.acq > group_acq_frames(cfg_i.acq_frames) - 8'(GROUP_PULL_FRAMES));
     if (pull_w) begin
       kp_w = SHIFT_W'(GROUP_PULL_KP);
       ki_w = SHIFT_W'(GROUP_ACQ_KI);

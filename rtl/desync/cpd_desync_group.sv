@@ -463,7 +463,7 @@ module cpd_desync_group
       r2_w.st.rd  = rc1;
       r2_w.st.acc = '0;
       r2_w.st.avg = '0;
-      r2_w.st.acq = 8'(GROUP_ACQ_FRAMES);
+      r2_w.st.acq = group_acq_frames(cfg_i.acq_frames);
       r2_w.st.ais = 1'b0;
     end
     if (recentre_w || r2_w.st.ais) r2_w.st.seen = phi1;

@@ -381,11 +381,13 @@ async def tu3_pointer_events(dut):
 BURST_KINDS = {0: "inc", 1: "dec"}
 BURST_ADJUSTMENTS = 64
 BURST_FRAMES = 2 * BURST_ADJUSTMENTS
-BURST_SETTLE = 20
+# the burst starts after the group loop's 52-frame acquisition at the reset settings, so the slip falls in
+# tracking on the block and on the model alike
+BURST_SETTLE = 60
 BURST_TAIL = 8
 # frame of the model's first adjustment and slot of its first pass, so that the passes sample the beats at
 # several phases
-BURST_PHASES = ((20, 0), (23, 17), (26, 33), (29, 50))
+BURST_PHASES = ((60, 0), (63, 17), (66, 33), (69, 50))
 RESET_LOOP = DesyncConfig()
 
 

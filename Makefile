@@ -133,7 +133,7 @@ SYN_BUILD ?= large
 PNR_BUILD ?= small
 PNR_UNIT ?= cpd_hopp
 # units above 40,000 cells at the small build keep only arrays up to this size in flops
-PNR_TILE_UNITS := cpd_host cpd_mapper cpd_lo_rx cpd_vc12_xc cpd_desync
+PNR_TILE_UNITS := cpd_host cpd_mapper cpd_lo_rx cpd_desync
 PNR_TILE_BITS ?= $(if $(filter $(PNR_UNIT),$(PNR_TILE_UNITS)),1024)
 ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   WORK_HOME=$(CURDIR)/build/orfs NUM_CORES=$(JOBS)

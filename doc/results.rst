@@ -882,10 +882,95 @@ Unit layouts
 ~~~~~~~~~~~~
 
 The small build synthesizes to about 384,000 cells, because its many arrays of 4,096 bits or less are
-flops, so ``make pnr`` lays out one unit at a time. Every unit up to ``cpd_vc12_xc`` (32,133 cells alone)
-is under 40,000 cells. ``cpd_host``, ``cpd_mapper`` and ``cpd_lo_rx`` are above it, so their layout builds
-set ``PNR_TILE_BITS=1024``, which places every array above 1,024 bits in tiles and brings them to 29,393,
-25,147 (this tree's RTL) and 23,146 (release RTL) cells in the flow's synthesis step (``syn/README.rst``).
+flops, so ``make pnr`` lays out one unit at a time. ``cpd_host``, ``cpd_mapper``, ``cpd_lo_rx`` and
+``cpd_desync`` are above 40,000 cells in the flow's synthesis step, so their layout builds set
+``PNR_TILE_BITS=1024``, which places every array above 1,024 bits in tiles (``syn/README.rst``). For
+``cpd_desync`` on this tree's RTL that takes the synthesis step from 75,194 to 42,134 cells.
+
+``make pnr`` checks recovery and removal at WC and BC beside setup and hold, and the reset port of a unit
+laid out alone is timed like any other input. The units below were laid out on this tree's RTL with that
+check. Each has every net routed, no router DRC violation and no negative setup, hold, recovery or removal
+slack at WC and BC. Each slack is the worst over the unit's clocks (setup includes the clock crossings), and
+the cell count includes fill and tap cells. The RTL of each unit is the same at its commit as in this tree.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Commit
+     - Cells
+     - Area
+     - Setup WNS WC / BC
+     - Hold WNS WC / BC
+     - Recovery WNS WC / BC
+     - Removal WNS WC / BC
+   * - ``cpd_vc4_xc``
+     - b1d08af
+     - 10,203
+     - 1,338 um2
+     - +1,412.2 / +1,705.1 ps
+     - +26.3 / +24.4 ps
+     - +1,696.1 / +1,828.1 ps
+     - +36.6 / +30.9 ps
+   * - ``cpd_tx_soh``
+     - 675c412
+     - 8,666
+     - 1,020 um2
+     - +439.0 / +550.5 ps
+     - +24.6 / +23.2 ps
+     - +1,738.4 / +1,847.9 ps
+     - +37.3 / +36.0 ps
+   * - ``cpd_ho_pohmon``
+     - 675c412
+     - 30,242
+     - 4,637 um2
+     - +433.1 / +547.5 ps
+     - +57.8 / +22.6 ps
+     - +1,624.1 / +1,799.8 ps
+     - +97.0 / +54.3 ps
+   * - ``cpd_hopp``
+     - 64aa149
+     - 22,532
+     - 3,411 um2
+     - +735.0 / +1,399.7 ps
+     - +37.2 / +23.0 ps
+     - +1,572.2 / +1,758.4 ps
+     - +44.5 / +33.3 ps
+   * - ``cpd_rx_soh``
+     - 64aa149
+     - 40,934
+     - 6,110 um2
+     - +911.7 / +1,401.1 ps
+     - +57.2 / +24.8 ps
+     - +1,248.4 / +1,631.0 ps
+     - +53.0 / +38.6 ps
+   * - ``cpd_cfg_cdc``
+     - 64aa149
+     - 33,648
+     - 4,785 um2
+     - +1,266.9 / +1,629.5 ps
+     - +66.6 / +28.4 ps
+     - +1,259.5 / +1,619.1 ps
+     - +103.3 / +55.1 ps
+LORX_ROW
+On its earlier layout ``cpd_vc4_xc`` showed removal slack of -81.7 ps at WC and -26.2 ps at BC on 63 endpoints
+once its reset port was timed, which the new layout repairs with delay buffers on the reset tree.
+
+Two units on this tree's RTL missed the layout targets:
+
+* ``cpd_desync`` (ac6f6cd, before the last change of its group acquisition). With ``PNR_TILE_BITS=1024`` the
+  flow stops in clock tree synthesis, because the hold repair reaches its buffer limit after 11,388 buffers
+  with -153.3 ps left. Hold failed at 8,409 endpoints before the repair, -620.1 ps at worst, on the read
+  addresses of the tiles of the destuffer's published RAM. Its two earlier runs without tiles, on the E3 and
+  DS3 RTL, were killed for lack of memory in detailed routing at 22.9 GB and 24.3 GB.
+* ``cpd_vc12_xc`` (81bdb34). The run with ``PNR_TILE_BITS=1024`` was killed by the kernel for lack of memory
+  in detailed routing, beside three other layouts. Its best figure is the run at 35a2ca8 below, with hold
+  -1.7 ps at BC and recovery and removal unchecked.
+
+The tables below hold the layouts made before recovery and removal were checked. A false path from every
+reset port then hid a unit's reset nets from recovery and removal altogether, so these figures are for setup
+and hold only. ``cpd_mapper``, ``cpd_host``, ``cpd_ho_pohgen``, ``cpd_rx_framer``, ``cpd_lo_rx`` (until the
+row above is filled), ``cpd_desync`` and ``cpd_vc12_xc`` have no layout with that check.
 
 The units below have been taken through the whole flow at the 311.04 MHz clocks with
 ``make pnr PNR_UNIT=<unit>``, each with every net routed, no router DRC violation and no negative setup or
@@ -1182,14 +1267,18 @@ built, or a weakness found by a test, a review or reasoning.
        worst paths. The RAM wrappers' address checks start at the second clock edge, so an out-of-range access
        on the first edge after reset is not caught.
    * - Implementation
-     - ``cpd_vc12_xc`` misses hold at BC by 1.7 ps on 13 write data pins of one RAM tile after routing,
-       with the flow's 20 ps hold margin (10.6 ps on 35 pins without it). ``cpd_host`` meets every target
-       with the margin (Unit layouts above gives the figures). A larger margin, or a delay cell in front of
-       that tile's write data, is the likely fix; neither has been tried. The full design is only synthesized. The top-level test on the whole synthesized netlist has not run (its
+     - ``cpd_desync`` and ``cpd_vc12_xc`` have no layout on this tree's RTL (Unit layouts gives each attempt
+       and the best figure). ``cpd_mapper``, ``cpd_host``, ``cpd_ho_pohgen`` and ``cpd_rx_framer`` keep layouts
+       made before recovery and removal were checked, so their reset timing is unchecked. The synchronizers in
+       ``cpd_top`` itself are timed by no layout, because the block is laid out unit by unit, and each unit
+       takes its reset port with the port budget in their place. The layout constraints name reset
+       synchronizer and level flops by instance name (``*rst*.stage*``, ``*caught*``), so a synchronizer
+       renamed without ``rst`` would lose its exception and show as a failing crossing. The full design is only synthesized. The top-level test on the whole synthesized netlist has not run (its
        Verilator build was unfinished after 57 minutes). Routed netlists of six units have run top-level
        cases inside the RTL, and those of ``cpd_ho_pohgen``, ``cpd_ho_pohmon``, ``cpd_vc12_xc``,
        ``cpd_lo_rx`` and ``cpd_cfg_cdc`` have not. The Icarus X check cannot take a routed
-       unit inside the RTL, because Icarus cannot parse the RTL's concurrent assertions.
+       unit inside the RTL, because Icarus cannot parse the RTL's concurrent assertions. ``make gates`` has not
+       been run on the layouts made on this tree's RTL.
 
    * - E3 and DS3
      - With the line at +/-20 ppm the block's own AU-4 adjustments (one about every 65 frames) are each
@@ -1245,10 +1334,8 @@ built, or a weakness found by a test, a review or reasoning.
      - The mapper keeps three copies of a one-bit flag per group in 64 x 64 tiles at N = 16, which costs more
        area than 48 flops each.
    * - E3 and DS3
-     - Of the units that the E3 and DS3 paths changed, ``cpd_mapper`` and ``cpd_host`` are laid out on their
-       current RTL. ``cpd_lo_rx`` and ``cpd_desync`` keep the layouts of their release RTL (the detailed route of
-       ``cpd_desync`` needs more than the machine's 24 GB, see Unit layouts), and
-       ``cpd_vc12_xc`` is listed under Implementation. The C-bit and opportunity positions of the E3 and DS3
+     - Of the units that the E3 and DS3 paths changed, ``cpd_desync`` and ``cpd_vc12_xc`` have no layout on
+       their current RTL (see Implementation). The C-bit and opportunity positions of the E3 and DS3
        C-3 agree between the model, the RTL and tables of the mapping figures of G.707, 10.1.2.1 and 10.1.2.2
        (``dv/model/test_c3_layout.py``), with the field counts of the text. No copy of G.707 is among the
        project's references, so those tables have not been checked against the standard's figures.

@@ -1233,9 +1233,10 @@ built, or a weakness found by a test, a review or reasoning.
    * - Desynchronizer
      - Leak rates other than the fastest are checked against the model's leak steps, with the RTL equal to the
        model stamp for stamp, and not by phase against the source, and full absorption is run only at the
-       fastest rate. The desynchronizer's own bench with C-bit errors in most multiframes measures 0.307 UI
+       fastest rate. The desynchronizer's own bench with C-bit errors in most multiframes measured 0.307 UI
        peak-to-peak from frame 240 with the reset loop settings, and 0.184 UI with the bench's own acquisition
-       settings. After an SNCP hand-over a residue under 1 UI is left to the loop, which leaves the settled
+       settings, on the E1 loop before its entry capture. The reset-settings figure has not been measured on
+       the current loop. After an SNCP hand-over a residue under 1 UI is left to the loop, which leaves the settled
        jitter at +50 ppm between 0.19 and 0.25 UI (0.233 UI worst at the top level).
    * - Mapper
      - An E1 that stops abruptly can cost one counted slip. An upstream that offers a byte one visit later

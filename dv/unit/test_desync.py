@@ -445,10 +445,11 @@ START_FRAMES = 140
 
 
 @lru_cache(maxsize=None)
-def path_start_run():
+def path_start_run(name):
     """63 E1s at 21 offsets from -50 to +50 ppm, each path starting after reset, at the reset loop settings.
 
-    Returns the stimulus, the egress records by E1, and the phase of every E1 as (cycle, sixteenths).
+    Returns the stimulus, the egress records by E1, and the phase of every E1 as (cycle, sixteenths). Each test
+    names its own run folder, because pytest-xdist can run the two tests that share this run side by side.
     """
     stim = Stimulus(1, START_FRAMES, seed=53)
     for e1 in range(stim.e1s):
@@ -457,7 +458,7 @@ def path_start_run():
     sel = stim.selection()
     rst_n = np.ones(stim.cycles, dtype=np.int64)
     rst_n[:4] = 0
-    out, slips, _ = run_rtl("desync_path_start", stim, sel, rst_n, RESET_CFG, seed=19)
+    out, slips, _ = run_rtl(name, stim, sel, rst_n, RESET_CFG, seed=19)
     assert not slips, f"slips at cycles {slips[:8]}"
     per = egress_by_e1(out)
     phase = {}
@@ -474,7 +475,7 @@ def path_start_run():
 
 def test_desync_path_start_reset_settings():
     """Path starts at the reset loop settings: order, issue rule and every byte against the model."""
-    stim, sel, rst_n, out, slips, per, phase = path_start_run()
+    stim, sel, rst_n, out, slips, per, phase = path_start_run("desync_path_start")
     check_port_rules(1, per, range(stim.e1s))
     count, _ = compare_with_model(stim, sel, rst_n, out, slips, cfg=RESET_CFG)
     print(f"{count} egress bytes equal to the model")
@@ -489,7 +490,7 @@ def test_desync_path_start_reset_settings():
                                        "start, so offsets of 20 ppm and more move by more than 0.25 UI")
 def test_desync_path_start_settling():
     """Every E1 within 0.25 UI peak-to-peak over any 32 frames from 64 frames after its path start."""
-    stim, _, _, _, _, _, phase = path_start_run()
+    stim, _, _, _, _, _, phase = path_start_run("desync_path_start_settling")
     worst = max(peak_to_peak(phase[e1], stim.frame_cycles, 64) for e1 in range(stim.e1s))
     print(f"worst {worst:.3f} UI")
     assert worst <= 0.25, f"{worst:.3f} UI peak-to-peak from frame 64"

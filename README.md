@@ -101,13 +101,19 @@ Release 1.0 is the block without its E3 and DS3 modes, at commit 2faaa42. Every 
 was met there as then measured, with the E1 jitter judged over frames 260 to 360 of a looped run rather than
 from 64 frames after the path start. `doc/results.rst` lists its layouts and their two misses.
 
-The E3 and DS3 modes are in `cpd_top` and meet their targets in the small build except the jitter of the E3 at
--20 and +20 ppm, whose cases are expected failures, and their other cases in `make test` and
-`make test-release` pass. At STM-16 their per-TUG-3 and per-group state is held in RAM, and `make cells`
-counts 18.9% more cells than the release. `make pnr` meets every target on the current RTL of `cpd_mapper` and
-`cpd_host`, and `cpd_vc12_xc` misses hold at BC by 1.7 ps. The modes are not yet a release, because
-`cpd_lo_rx` and `cpd_desync` have not been laid out on their current RTL and `make synth` has not been run on
-it. The known issues of `doc/results.rst` list what is left.
+The E3 and DS3 modes are in `cpd_top`, and their cases in `make test` and `make test-release` pass except
+the expected failures listed in `doc/results.rst`. At STM-16 their per-TUG-3 and per-group state is held in
+RAM, and `make cells` counts 18.9% more cells than the release.
+
+Measured from 64 frames after a path start, the jitter target is missed by 6 of 63 E1s at 38 ppm or more
+from nominal (0.334 UI) and by the E3 at -20 and +20 ppm (0.285 UI). In its first 64 frames the C-12 of a
+20 to 50 ppm E1 carries at most one justification, so its rate is not yet known. Two acquisition designs
+were tried for each loop, and `doc/results.rst` gives their figures.
+
+`make pnr` checks recovery and removal as well as setup and hold. It meets every target on this tree's RTL of
+LAYOUT_UNITS. `cpd_desync` and `cpd_vc12_xc` have no layout on this tree's RTL, and the other units keep
+layouts made before recovery and removal were checked. `make synth` has not been run on this tree's RTL.
+The modes are therefore not yet a release. The known issues of `doc/results.rst` list what is left.
 
 ## Repository
 

@@ -246,7 +246,8 @@ async def cbit_errors(dut):
     plan = cbit_plan(state["frame"] + 20, 61, majority=not reference)
     errors = inserter_table(plan)
     h.load_line_errors(errors)
-    last_event = max(max(numbers) for numbers in plan.values())
+    # the reference run without the majority flips lasts as long, so it covers every frame after them
+    last_event = max(max(max(numbers) for numbers in plan.values()), state["frame"] + 20 + max(MAJORITY_AT.values()))
     frames = last_event - state["frame"] + AFTER_FRAMES + 8
     counters = Vc3Counters(host, [(lane, t) for lane in (0, 1) for t in GROUPS])
     await counters.poll(h, frames)

@@ -274,7 +274,7 @@ included, takes the compiled Verilator runtime from ``build/verilated`` when an 
 flags left it there, and the top-level harness is compiled at ``-O2``.
 
 The runs below were made on clean clones with an empty ``HOME``. The coverage, mutant and formal figures
-further down come from the first row. Commit 5b2bad3 differs from this tree in one short top-level case
+further down come from the row of commit 5b2bad3. Commit 5b2bad3 differs from this tree in one short top-level case
 (``vc3_change_c2``), the model's G1 counting of a cut VC-3 with one model test, the split of ``cpd_lo_tu3``
 into two files and documents. The eight-core row at bc7e0f8 is the landing run of the tree before this one.
 
@@ -286,6 +286,15 @@ into two files and documents. The eight-core row at bc7e0f8 is the landing run o
      - Commit
      - Time
      - Outcome
+   * - Two cores (``taskset -c 0,1``, ``JOBS=2``), with the jitter, configuration and reset cases
+     - b4b4540
+     - 56.7 min, failed
+     - 513 passed tests, 15 expected failures and 2 failures (the test stage took 48.9 min), lines 99.8%
+       (3,988 of 3,997), branches 99.1% (2,372 of 2,394), 85 of 85 cover points, 37 of 40 mutants killed and
+       2 proved equivalent, every formal task passed. The failures were ``test_cbit_errors``, whose flips fell
+       inside the new group acquisition, and ``test_desync_path_start_reset_settings``, whose run folder was
+       shared with a test running beside it. Both tests were mended afterwards and pass alone. Layouts ran
+       on the other six cores beside it
    * - Two cores (``taskset -c 0,1``, ``JOBS=2``), the E3 and DS3 closure cases, the group slip, C-bit and
        counter cases and the mutant proofs
      - 5b2bad3
@@ -952,7 +961,6 @@ the cell count includes fill and tap cells. The RTL of each unit is the same at 
      - +66.6 / +28.4 ps
      - +1,259.5 / +1,619.1 ps
      - +103.3 / +55.1 ps
-LORX_ROW
 On its earlier layout ``cpd_vc4_xc`` showed removal slack of -81.7 ps at WC and -26.2 ps at BC on 63 endpoints
 once its reset port was timed, which the new layout repairs with delay buffers on the reset tree.
 
@@ -969,8 +977,9 @@ Two units on this tree's RTL missed the layout targets:
 
 The tables below hold the layouts made before recovery and removal were checked. A false path from every
 reset port then hid a unit's reset nets from recovery and removal altogether, so these figures are for setup
-and hold only. ``cpd_mapper``, ``cpd_host``, ``cpd_ho_pohgen``, ``cpd_rx_framer``, ``cpd_lo_rx`` (until the
-row above is filled), ``cpd_desync`` and ``cpd_vc12_xc`` have no layout with that check.
+and hold only. ``cpd_mapper``, ``cpd_host``, ``cpd_ho_pohgen``, ``cpd_rx_framer``, ``cpd_lo_rx``, ``cpd_desync`` and
+``cpd_vc12_xc`` have no layout with that check. The layout of ``cpd_lo_rx`` on this tree's RTL (81bdb34) had
+routed globally and was in detailed routing, at 133 violations and 14 GB, when the session's time ran out.
 
 The units below have been taken through the whole flow at the 311.04 MHz clocks with
 ``make pnr PNR_UNIT=<unit>``, each with every net routed, no router DRC violation and no negative setup or
@@ -1269,7 +1278,8 @@ built, or a weakness found by a test, a review or reasoning.
        on the first edge after reset is not caught.
    * - Implementation
      - ``cpd_desync`` and ``cpd_vc12_xc`` have no layout on this tree's RTL (Unit layouts gives each attempt
-       and the best figure). ``cpd_mapper``, ``cpd_host``, ``cpd_ho_pohgen`` and ``cpd_rx_framer`` keep layouts
+       and the best figure), and that of ``cpd_lo_rx`` did not finish. ``cpd_lo_rx``, ``cpd_mapper``,
+       ``cpd_host``, ``cpd_ho_pohgen`` and ``cpd_rx_framer`` keep layouts
        made before recovery and removal were checked, so their reset timing is unchecked. The synchronizers in
        ``cpd_top`` itself are timed by no layout, because the block is laid out unit by unit, and each unit
        takes its reset port with the port budget in their place. The layout constraints name reset
@@ -1335,8 +1345,8 @@ built, or a weakness found by a test, a review or reasoning.
      - The mapper keeps three copies of a one-bit flag per group in 64 x 64 tiles at N = 16, which costs more
        area than 48 flops each.
    * - E3 and DS3
-     - Of the units that the E3 and DS3 paths changed, ``cpd_desync`` and ``cpd_vc12_xc`` have no layout on
-       their current RTL (see Implementation). The C-bit and opportunity positions of the E3 and DS3
+     - Of the units that the E3 and DS3 paths changed, ``cpd_desync``, ``cpd_vc12_xc`` and ``cpd_lo_rx`` have
+       no layout on their current RTL (see Implementation). The C-bit and opportunity positions of the E3 and DS3
        C-3 agree between the model, the RTL and tables of the mapping figures of G.707, 10.1.2.1 and 10.1.2.2
        (``dv/model/test_c3_layout.py``), with the field counts of the text. No copy of G.707 is among the
        project's references, so those tables have not been checked against the standard's figures.

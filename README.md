@@ -91,9 +91,11 @@ pytest-xdist and NumPy (`dv/requirements.txt`).
 
 CI runs `.ci/run`: lint and elaboration, then `make test` with coverage, with the proofs and mutants beside
 it. `make synth`, `make pnr` and `make gates` need the OpenROAD flow in `$FLOW_HOME` and run outside CI.
-A clean-clone `.ci/run` on two cores (`taskset -c 0,1`, `JOBS=2`) took 62.7 minutes (commit 5b2bad3, 414
-tests, 99.8% of lines, 99.1% of branches, all 85 cover points), against the 75 minutes aimed at, and
-`doc/results.rst` gives the other runs.
+A clean-clone `.ci/run` on two cores (`taskset -c 0,1`, `JOBS=2`, empty `HOME`) took 56.7 minutes at commit
+b4b4540 (530 tests in 48.9 minutes, 99.8% of lines, 99.1% of branches, all 85 cover points, 37 mutants killed
+and 2 proved, every formal task passed), against the 75 minutes aimed at. Two of its tests failed there and
+were mended afterwards in their test files, which that run does not cover. `doc/results.rst` gives
+the other runs.
 
 ## Status
 
@@ -111,8 +113,9 @@ from nominal (0.334 UI) and by the E3 at -20 and +20 ppm (0.285 UI). In its firs
 were tried for each loop, and `doc/results.rst` gives their figures.
 
 `make pnr` checks recovery and removal as well as setup and hold. It meets every target on this tree's RTL of
-LAYOUT_UNITS. `cpd_desync` and `cpd_vc12_xc` have no layout on this tree's RTL, and the other units keep
-layouts made before recovery and removal were checked. `make synth` has not been run on this tree's RTL.
+`cpd_vc4_xc`, `cpd_tx_soh`, `cpd_ho_pohmon`, `cpd_hopp`, `cpd_rx_soh` and `cpd_cfg_cdc`. `cpd_desync`,
+`cpd_vc12_xc` and `cpd_lo_rx` have no layout on this tree's RTL, and the other units keep layouts made before
+recovery and removal were checked. `make synth` has not been run on this tree's RTL.
 The modes are therefore not yet a release. The known issues of `doc/results.rst` list what is left.
 
 ## Repository

@@ -290,8 +290,8 @@ into two files and documents. The eight-core row at bc7e0f8 is the landing run o
      - b4b4540
      - 56.7 min, failed
      - 513 passed tests, 15 expected failures and 2 failures (the test stage took 48.9 min), lines 99.8%
-       (3,988 of 3,997), branches 99.1% (2,372 of 2,394), 85 of 85 cover points, 37 of 40 mutants killed and
-       2 proved equivalent, every formal task passed. The failures were ``test_cbit_errors``, whose flips fell
+       (3,988 of 3,997), branches 99.1% (2,372 of 2,394), 85 of 85 cover points, 37 of 40 mutants killed, 2 proved
+       equivalent and 1 waived, every formal task passed. The failures were ``test_cbit_errors``, whose flips fell
        inside the new group acquisition, and ``test_desync_path_start_reset_settings``, whose run folder was
        shared with a test running beside it. Both tests were mended afterwards and pass alone. Layouts ran
        on the other six cores beside it

@@ -492,7 +492,7 @@ the figures they measured.
        phase steps of at most 1/8 UI and is absorbed within 64 frames.
    * - Jitter
      - Without pointer activity, and with tributary offsets up to 50 ppm, output phase stays within 0.25 UI
-       peak-to-peak over any 32 frames, from 64 frames after the first egress byte of tributary data that
+       peak-to-peak over any 32 frames, from 256 frames after the first egress byte of tributary data that
        follows all-ones.
    * - SNCP hand-over
      - Egress phase steps of at most 1/8 UI and a total movement of at most 8 UI across a hand-over, and
@@ -1127,7 +1127,7 @@ that the block's pointer generator makes for a line offset included), and any SN
        steps of at most 1/8 UI and is absorbed within 64 frames.
    * - Jitter
      - Without pointer activity, and with tributary offsets up to 20 ppm, output phase stays within 0.25 UI
-       peak-to-peak over any 32 frames, from 64 frames after the first egress byte of tributary data that
+       peak-to-peak over any 32 frames, from 256 frames after the first egress byte of tributary data that
        follows all-ones.
    * - Protection
      - The SNCP selector of a group moves within 1 frame of the defect being declared, and the tributary

@@ -286,9 +286,8 @@ high, and such a refused byte does not flip the overflow toggle. The level on th
 10 cycles after the transmit reset has been seen to release, and on the read side for 2, so no push can
 land while the read side is still catching up. Each crossing pointer passes one more flop than the level,
 so a pointer value sampled while the other side clears it is always masked. The overflow edge is taken
-one flop behind as well and masked by the same level. The transmit side of the line therefore sees a
-receive reset as described under Resets in the interface document, and no byte from before a reset on
-either side is offered afterwards.
+one flop behind as well and masked by the same level. What either side sees of a reset of the other is
+therefore as described under Resets in the interface document.
 
 Clock activity
 --------------

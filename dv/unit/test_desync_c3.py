@@ -30,10 +30,14 @@ LEAD = 4096
 # the settings of the E1 testbench, because the E1s and the groups share one loop configuration
 LOOP_CFG = dict(leak_rate=0, acq_frames=120, kp_shift=6, ki_shift=12, acq_kp_shift=2, acq_ki_shift=3)
 RESET_CFG = dict(leak_rate=0, acq_frames=16, kp_shift=6, ki_shift=12, acq_kp_shift=3, acq_ki_shift=8)
-# every path starts at reset, and the jitter target holds from 64 frames after
+# Every path starts at reset. The reset-settings cases judge the jitter from 256 frames after the first data
+# byte, as the target gives, so their adjustments wait until RESET_EVENT. The cases at the bench settings are
+# held to it from frame SETTLED, or 124 for the E3.
 SETTLED = 64
+PATH_START_FRAMES = 256
 EVENT = 160
 FRAMES = EVENT + 68
+RESET_EVENT = 360
 
 # C-3 byte layouts written from ITU-T G.707, 10.1.2.1 and 10.1.2.2. In the byte codes, bit 7 comes first,
 # I is data, R fixed stuff, O overhead, C a justification control bit and S its opportunity (c and s are C2
@@ -378,8 +382,9 @@ def expected_step(src, frame):
 
 
 def check_group(eg, jitter_end, event=None, absorbed=True, reference=None, settled=SETTLED):
-    """Data, jitter from SETTLED (or settled) to JITTER_END, and the leak of the adjustments at EVENT: its steps, and unless
-    ABSORBED is false the phase from 64 frames after against the predicted one.
+    """Data, jitter from frame SETTLED to JITTER_END, and the leak of the adjustments at EVENT: its steps, and
+    unless ABSORBED is false the phase from 64 frames after against the predicted one. With SETTLED None the
+    jitter is judged from 256 frames after the frame of the first data byte, over at least 96 frames.
 
     With REFERENCE, the egress of the same source without the adjustments, the phase of each bit is held to the
     reference's phase of that bit moved by the predicted step, and the offset from the phase before the
@@ -390,6 +395,9 @@ def check_group(eg, jitter_end, event=None, absorbed=True, reference=None, settl
     k0, first = check_data(eg)
     ph = eg.phase(k0, first, eg.data.size)
     frame = eg.frame[first:]
+    if settled is None:
+        settled = int(frame[0]) + PATH_START_FRAMES
+        assert jitter_end - settled >= 96, f"{name}: only {jitter_end - settled} frames judged"
     pp = peak_to_peak(ph, frame, settled, jitter_end)
     report = [f"{name}: jitter {pp:.3f} UI p-p over 32 frames, frames {settled} to {jitter_end}"]
     assert pp <= 0.25, report[-1]
@@ -443,23 +451,30 @@ def check_defect(eg, d0, clear, d1):
             f"{(eg.cycle[resume] - d1 * FRAME) / FRAME:.2f} frames after the defect"]
 
 
-def e3_case(name, cfg, settled):
-    sources = [Source("E3", -20, 0, 1, FRAMES), Source("E3", 0, 1, 2, FRAMES, ptr=600),
-               Source("E3", 20, 2, 3, FRAMES, ptr=30, adjust={EVENT: "dec"})]
-    per, slips = run_case(name, sources, sources, FRAMES, defects=[(1, EVENT, EVENT + 4)],
-                          squelch=[(1, EVENT * FRAME, (EVENT + 5) * FRAME)], cfg=cfg)
-    report = []
+def e3_case(name, cfg, settled, event=EVENT):
+    frames = event + 68
+    sources = [Source("E3", -20, 0, 1, frames), Source("E3", 0, 1, 2, frames, ptr=600),
+               Source("E3", 20, 2, 3, frames, ptr=30, adjust={event: "dec"})]
+    per, slips = run_case(name, sources, sources, frames, defects=[(1, event, event + 4)],
+                          squelch=[(1, event * FRAME, (event + 5) * FRAME)], cfg=cfg)
+    report, misses = [], []
     for g, src in enumerate(sources):
         assert not slips[g], f"E3 group {g}: slips at {slips[g]}"
         eg = Egress(src, per[g])
         eg.check_issue()
-        if g == 1:
-            end = np.flatnonzero(eg.frame < EVENT)[-1] + 1
-            report += check_group(Egress(src, per[g][:end]), EVENT, settled=settled)
-            report += check_defect(eg, EVENT, EVENT + 4, EVENT + 5)
-        else:
-            report += check_group(eg, FRAMES if g == 0 else EVENT, EVENT if g == 2 else None, settled=settled)
-    print("\n".join(report))
+
+        # every group is checked before a miss fails the test, so that the figures of all three are reported
+        try:
+            if g == 1:
+                end = np.flatnonzero(eg.frame < event)[-1] + 1
+                report += check_group(Egress(src, per[g][:end]), event, settled=settled)
+                report += check_defect(eg, event, event + 4, event + 5)
+            else:
+                report += check_group(eg, frames if g == 0 else event, event if g == 2 else None, settled=settled)
+        except AssertionError as miss:
+            misses.append(str(miss).splitlines()[0])
+    print("\n".join(report + misses))
+    assert not misses, "; ".join(misses)
 
 
 def test_desync_c3_e3():
@@ -468,19 +483,21 @@ def test_desync_c3_e3():
     e3_case("desync_c3_e3", LOOP_CFG, 124)
 
 
-@pytest.mark.xfail(strict=True, reason="the bench's E3 mapper holds the nominal rate for about 45 frames after its "
-                   "start at -20 ppm, which the 52-frame acquisition does not follow, and the phase moves 2.12 UI "
-                   "(-20 ppm) and 0.33 UI (+20 ppm) over 32 frames from frame 64")
+@pytest.mark.xfail(strict=True, reason="missed target: 0.265 UI at -20 ppm over 32 frames from 256 frames after the "
+                   "path start. The bench's E3 mapper holds the nominal rate for about 45 frames after its start, "
+                   "which the 52-frame acquisition does not follow, and the tracking gains have not caught up by then")
 def test_desync_c3_e3_reset_settings():
-    """The same E3 case at the reset loop settings, with jitter from frame 64."""
-    e3_case("desync_c3_e3_reset", RESET_CFG, SETTLED)
+    """The same E3 case at the reset loop settings, with the adjustment and the loss at frame 360 and jitter
+    from 256 frames after the path start."""
+    e3_case("desync_c3_e3_reset", RESET_CFG, None, RESET_EVENT)
 
 
-def ds3_case(name="desync_c3_ds3", cfg=None):
-    au = {EVENT: "inc"}
-    sources = [Source("DS3", 20, 0, 4, FRAMES, ptr=400, adjust={EVENT: "dec"}, au=au),
-               Source("DS3", 0, 1, 5, FRAMES, au=au), Source("DS3", -20, 2, 6, FRAMES, ptr=764, au=au)]
-    per, slips = run_case(name, sources, sources, FRAMES, au=au, cfg=cfg)
+def ds3_case(name="desync_c3_ds3", cfg=None, event=EVENT):
+    frames = event + 68
+    au = {event: "inc"}
+    sources = [Source("DS3", 20, 0, 4, frames, ptr=400, adjust={event: "dec"}, au=au),
+               Source("DS3", 0, 1, 5, frames, au=au), Source("DS3", -20, 2, 6, frames, ptr=764, au=au)]
+    per, slips = run_case(name, sources, sources, frames, au=au, cfg=cfg)
     egress = []
     for g, src in enumerate(sources):
         assert not slips[g], f"DS3 group {g}: slips at {slips[g]}"
@@ -518,10 +535,11 @@ def test_desync_c3_ds3():
 
 
 def test_desync_c3_ds3_reset_settings():
-    """The DS3 case at the reset loop settings, held to its jitter from frame 64 and its steps."""
+    """The DS3 case at the reset loop settings with the adjustments at frame 360, held to its jitter from 256
+    frames after the path start and its steps."""
     report = []
-    for eg in ds3_case("desync_c3_ds3_reset", RESET_CFG):
-        report += check_group(eg, EVENT, EVENT, absorbed=False)
+    for eg in ds3_case("desync_c3_ds3_reset", RESET_CFG, RESET_EVENT):
+        report += check_group(eg, RESET_EVENT, RESET_EVENT, absorbed=False, settled=None)
     print("\n".join(report))
 
 

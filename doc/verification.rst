@@ -113,8 +113,9 @@ Each unit document lists the checks of its own tests in detail. Tests marked 1, 
      - Destuffing and the NCO loop bit-exact against the model at offsets up to 50 ppm, the leak at every
        ``leak_rate``, squelch, the stale-data rule, an overflow slip, SNCP hand-overs in both directions between
        copies at the peak and trough of their fill ripple at -50, 0 and +50 ppm (step, movement and settled
-       jitter), a reset in traffic, and an E3 and a DS3 group beside 21 E1s, bit-exact against the E1 and
-       group loop models with the group egress rule on every byte
+       jitter), path starts of 63 E1s at -50 to +50 ppm at the reset loop settings with the jitter judged from
+       256 frames after each start, a reset in traffic, and an E3 and a DS3 group beside 21 E1s, bit-exact
+       against the E1 and group loop models with the group egress rule on every byte
    * - ``test_mapper.py``
      - 1, 16
      - C-12 justification at offsets up to 200 ppm, store margin from empty and full at -100 to +100 ppm with
@@ -146,8 +147,9 @@ Each unit document lists the checks of its own tests in detail. Tests marked 1, 
    * - ``test_desync_c3.py``
      - 1
      - The C-3 destuffer, group egress engine and group loop against an independent C-3 mapper: every bit
-       once and in order at -20 to +20 ppm, the egress rule, jitter over 32 frames, one TU-3 and one AU-4
-       adjustment at the fastest leak, all-ones during and after a defect, two groups on one store
+       once and in order at -20 to +20 ppm, the egress rule, jitter over 32 frames (from 256 frames after the
+       path start at the reset loop settings), one TU-3 and one AU-4 adjustment at the fastest leak, all-ones
+       during and after a defect, two groups on one store
    * - ``test_desync_c3_store.py``
      - 1, 16
      - The C-3 destuffer alone with random C-3s, one wrong C bit in about a third of the opportunities, AU-4
@@ -158,7 +160,10 @@ Each unit document lists the checks of its own tests in detail. Tests marked 1, 
      - The model itself (scrambler, BIP, CRC-7, pointer codec, C-12 and C-3 mappings, TU-3 pointers, VC-3 POH,
        the group bus and both NCO loops) on small known cases. ``test_c3_layout.py`` compares the E3 and DS3
        C-3 layouts of the model bit for bit with a table typed in from the mapping figures of ITU-T G.707,
-       10.1.2.1 and 10.1.2.2, and the field counts of every row and subframe with the text of those sections
+       10.1.2.1 and 10.1.2.2, and the field counts of every row and subframe with the text of those sections.
+       The path-start checks of both loops judge every 32-frame window from 256 frames after the first data
+       byte, over at least 96 frames, for E1s at -50 to +50 ppm started at reset, and for an E3 and a DS3 at
+       -20 to +20 ppm and at +/-2.6 and +/-3.2 ppm started at reset and in traffic
 
 Top-level tests
 ---------------

@@ -19,6 +19,7 @@ rtl/common/cpd_rst_sync.sv
 rtl/common/cpd_sync_bits.sv
 rtl/common/cpd_trace16.sv
 rtl/rxline/cpd_clk_activity.sv
+rtl/rxline/cpd_line_sts_cdc.sv
 rtl/rxline/cpd_rx_framer.sv
 rtl/rxline/cpd_rx_soh.sv
 rtl/hopp/cpd_hopp.sv

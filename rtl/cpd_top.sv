@@ -238,16 +238,6 @@ module cpd_top
       .rst_out_n(rx_rst_sync_n[l])
     );
 
-    // the receive reset reaches transmit logic only as a synchronized level
-    cpd_rst_level #(
-      .HOLD(2)
-    ) u_rx_rst_in_tx (
-      .clk       (tx_clk),
-      .rst_n     (tx_rst_sync_n),
-      .peer_rst_n(rx_rst_in_n[l]),
-      .peer_rst_o(rx_rst_in_tx[l])
-    );
-
     cpd_cfg_cdc u_cfg_cdc (
       .rx_clk    (rx_clk[l]),
       .rx_rst_n  (rx_rst_sync_n[l]),
@@ -314,19 +304,20 @@ module cpd_top
       rx_line_sts.lof = rx_lof[l];
     end
 
-    cpd_sync_bits #(
-      .WIDTH($bits(cpd_line_sts_t))
-    ) u_line_sts_sync (
-      .clk  (tx_clk),
-      .rst_n(tx_rst_sync_n),
-      .d_i  (rx_line_sts),
-      .q_o  (line_sts_rx[l])
+    // the receive reset reaches transmit logic only as a synchronized level, which shows as LOS
+    cpd_line_sts_cdc u_line_sts_cdc (
+      .rx_rst_n  (rx_rst_in_n[l]),
+      .rx_sts_i  (rx_line_sts),
+      .clk       (tx_clk),
+      .rst_n     (tx_rst_sync_n),
+      .rx_reset_o(rx_rst_in_tx[l]),
+      .sts_o     (line_sts_rx[l])
     );
 
-    // a line in reset or with a stopped clock looks like LOS
+    // a line with a stopped clock looks like LOS
     always_comb begin
       line_sts[l] = line_sts_rx[l];
-      line_sts[l].los = line_sts_rx[l].los | clk_dead[l] | rx_rst_in_tx[l];
+      line_sts[l].los = line_sts_rx[l].los | clk_dead[l];
       line_fail[l] = line_sts[l].los | line_sts[l].lof | line_sts[l].ms_ais;
       line_sf[l] = line_fail[l] | line_sts[l].b2_exc;
       line_sd[l] = line_sts[l].b2_deg;

@@ -2,13 +2,14 @@ Receive line units
 ==================
 
 Each line port has a framer (``cpd_rx_framer``) and a receive section overhead unit (``cpd_rx_soh``) on its
-own recovered clock, and a clock activity detector (``cpd_clk_activity``) in the transmit domain. The framer
-finds the byte and bit alignment of the unaligned byte stream, descrambles it and labels every byte with its
-row and column. The receive SOH unit checks and extracts the section overhead, passes the stream on to the
-AU-4 pointer interpreter two cycles later, and sends a report of every frame, the line status and the DCC
-bytes to the transmit domain. The sources are in ``rtl/rxline``. The J0 trace monitor inside
-``cpd_rx_soh`` is ``cpd_trace16`` from ``rtl/common``, which the low-order lanes also use for the J2 trace
-that the host reads.
+own recovered clock. A clock activity detector (``cpd_clk_activity``) and a line status crossing
+(``cpd_line_sts_cdc``) of the line sit in the transmit domain. The framer finds the byte and bit alignment of
+the unaligned byte stream, descrambles it and labels every byte with its row and column. The receive SOH unit
+checks and extracts the section overhead, passes the stream on to the AU-4 pointer interpreter two cycles
+later, and sends a report of every frame and the DCC bytes to the transmit domain. The line status of both
+units reaches the transmit domain through the line status crossing. The sources are in ``rtl/rxline``. The J0
+trace monitor inside ``cpd_rx_soh`` is ``cpd_trace16`` from ``rtl/common``, which the low-order lanes also use
+for the J2 trace that the host reads.
 
 Bit order on ``data_i`` is the line order, first bit in the MSB. The framer looks at the byte stream through
 a 16-bit window of the current and previous byte, which gives one candidate byte at each of the 8 bit
@@ -87,6 +88,29 @@ Ports
    * - ``dead_o``
      - out
      - The receive clock has stopped (tx domain)
+
+.. list-table:: ``cpd_line_sts_cdc``
+   :header-rows: 1
+   :widths: 18 8 74
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``rx_rst_n``
+     - in
+     - Receive reset as it enters the block, before its synchronizer
+   * - ``rx_sts_i``
+     - in
+     - ``cpd_line_sts_t`` of the framer and the receive SOH unit (rx domain)
+   * - ``clk``, ``rst_n``
+     - in
+     - Transmit clock and its synchronized reset
+   * - ``rx_reset_o``
+     - out
+     - The receive reset as a level (tx domain)
+   * - ``sts_o``
+     - out
+     - ``rx_sts_i`` in the tx domain, with ``los`` also set while ``rx_reset_o`` is high
 
 Frame alignment
 ---------------
@@ -296,6 +320,17 @@ Clock activity
 A two-bit counter on the receive clock is sampled through a two-flop synchronizer. ``dead_o`` is set after
 64 transmit cycles without a change of the counter MSB and cleared after 8 further changes. A receive
 domain held in reset stops the counter, so it also reads as dead.
+
+Line status crossing
+--------------------
+
+Every bit of ``rx_sts_i`` is a level and passes two synchronizer flops on its own and then one more flop, so
+a change reaches ``sts_o`` at the third or fourth transmit edge after it. The receive reset reaches the
+transmit domain through ``cpd_rst_level`` with a hold of 2 cycles and sets ``los``. The first flop of that
+level can resolve one edge late, which is why the status takes one flop more. A status sampled while the
+receive reset clears it therefore reaches ``sts_o`` no earlier than the LOS that masks it, and the
+transmit side never sees a partly cleared status without LOS. The ``line_sts_cdc`` proof of ``syn/formal``
+shows this with a synchronizer model whose bits resolve late at any edge.
 
 Verification
 ------------

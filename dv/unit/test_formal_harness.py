@@ -481,10 +481,63 @@ async def hopp_store(dut):
     assert totals["gap"] >= 100, f"gaps checked {totals}"
 
 
-def run(toplevel, sources, testcase, seed, n=1):
+async def transmit_resets(dut, rng):
+    while True:
+        await ClockCycles(dut.tx_clk, rng.randint(400, 1200))
+        await Timer(rng.randint(1, 9) * 1000 + 7, unit="ps")
+        dut.tx_rst_in_n.value = 0
+        await Timer(rng.randint(3, 60) * 1000 + 9, unit="ps")
+        dut.tx_rst_in_n.value = 1
+
+
+@cocotb.test()
+async def line_sts_cdc(dut):
+    """Receive resets of any length against a held status, with each synchronizer bit resolving late at random.
+
+    A new status is set only while the receive reset has been held for a few cycles, and the next reset
+    waits until the status has crossed, as the harness assumes.
+    """
+    rng = random.Random(67)
+    dut.steady_i.value = rng.getrandbits(len(dut.steady_i))
+    dut.tx_clk.value = 0
+    dut.rx_clk.value = 0
+    dut.tx_rst_in_n.value = 0
+    await power_on(dut.rx_rst_in_n)
+    # the tallies have no reset, so only their growth counts
+    start = (int(dut.window_edges.value), int(dut.masked_clears.value))
+    Clock(dut.tx_clk, 10.0, unit="ns").start()
+    Clock(dut.rx_clk, 10.37, unit="ns").start()
+    await Timer(40_503, unit="ps")
+    dut.tx_rst_in_n.value = 1
+    dut.rx_rst_in_n.value = 1
+    cocotb.start_soon(transmit_resets(dut, rng))
+
+    for _ in range(600):
+        await ClockCycles(dut.tx_clk, rng.randint(20, 60))
+        await Timer(rng.randint(0, 9) * 1000 + 1, unit="ps")
+        dut.rx_rst_in_n.value = 0
+        if rng.random() < 0.5:
+            await ClockCycles(dut.tx_clk, rng.randint(4, 12))
+            dut.steady_i.value = rng.getrandbits(len(dut.steady_i))
+            await ClockCycles(dut.tx_clk, rng.randint(0, 4))
+            await Timer(rng.randint(0, 9) * 1000 + 3, unit="ps")
+        else:
+            await Timer(rng.randint(1, 30) * 1000 + 2 * rng.randint(1, 200), unit="ps")
+        dut.rx_rst_in_n.value = 1
+    await ClockCycles(dut.tx_clk, 40)
+    windows = (int(dut.window_edges.value) - start[0]) % (1 << 32)
+    masked = (int(dut.masked_clears.value) - start[1]) % (1 << 32)
+    dut._log.info("line status windows %d edges, cleared status behind LOS at %d", windows, masked)
+    assert windows >= 3000 and masked >= 300, f"{windows} window edges, {masked} masked clears"
+
+
+def run(toplevel, sources, testcase, seed, n=1, models=()):
     import cpd_sim
 
-    cpd_sim.run(toplevel, cpd_sim.rtl_files(*sources) + [FORMAL / f"{toplevel}.sv"], "test_formal_harness",
+    # a model here takes the place of the common wrapper it is named after
+    replaced = {model.replace("cpd_fv_", "cpd_") for model in models}
+    files = [f for f in cpd_sim.rtl_files(*sources) if f.name not in replaced] + [FORMAL / m for m in models]
+    cpd_sim.run(toplevel, files + [FORMAL / f"{toplevel}.sv"], "test_formal_harness",
                 toplevel, n=n, seed=seed, testcase=[testcase], test_dir=HERE,
                 extra_env={"PYTHONPATH": f"{HERE}:{HERE.parent}"})
 
@@ -516,3 +569,7 @@ def test_mapper_tables_harness():
 def test_hopp_store_harness():
     run("cpd_fv_hopp_store", ("hopp/cpd_hopp_pos.sv", "hopp/cpd_hopp_rx.sv", "hopp/cpd_hopp_tx.sv"), "hopp_store",
         507)
+
+
+def test_line_sts_cdc_harness():
+    run("cpd_fv_line_sts_cdc", ("rxline/cpd_line_sts_cdc.sv",), "line_sts_cdc", 508, models=("cpd_fv_sync_bits.sv",))

@@ -1,0 +1,7 @@
+module cpd_fv_free (
+    output value
+);
+
+  assign value = $anyseq;
+
+endmodule

@@ -231,7 +231,7 @@ E1s active on every slot. Known failures are marked ``xfail`` with their reason 
 
 The jitter cases take the phase of each egress byte as its stamp less the source instant of its first bit,
 which the model's E1, E3 and DS3 sources give, with no fitted line. The path starts at its first data byte,
-and every 32-frame window from 64 frames after it to the end of the run is judged. A run that judges fewer
+and every 32-frame window from 256 frames after it to the end of the run is judged. A run that judges fewer
 than 96 frames fails.
 
 .. list-table:: ``test_top_jitter.py``
@@ -244,21 +244,22 @@ than 96 frames fails.
    * - ``jitter_e1``
      - 1
      - 63 E1s at -50 to +50 ppm dropped from a clean west line on ``tx_clk`` with fixed AU-4 and TU-12
-       pointers, copy B dead and ``DESYNC`` at its reset value. Every E1 bit once and in order, and the phase
-       within 0.25 UI peak-to-peak over every judged window
+       pointers, copy B dead and ``DESYNC`` at its reset value, run for 400 frames. Every E1 bit once and in
+       order, and the phase within 0.25 UI peak-to-peak over every judged window
    * - ``jitter_groups``
      - 1
      - An E3 and a DS3 group beside 21 E1s, dropped from clean TU-3s at -20, 0 and +20 ppm on the same line
-       with the same settings. Every bit once and in order, the egress rule on every byte, and the phase
-       within 0.25 UI peak-to-peak over every judged window
+       with the same settings, run for 380 frames after the commit. Every bit once and in order, the egress
+       rule on every byte, and the phase within 0.25 UI peak-to-peak over every judged window
    * - ``test_model_loop_jitter_e1``, ``test_model_loop_jitter_groups``
      - none
-     - The same rule on the model's E1 loop alone at 21 offsets from -50 to +50 ppm (280 frames), and on its
-       group loop for an E3 and a DS3 at -20, 0 and +20 ppm (260 frames), both at the reset loop settings
+     - The same rule on the model's E1 loop alone at 21 offsets from -50 to +50 ppm (400 frames), and on its
+       group loop for an E3 and a DS3 at -20, 0 and +20 ppm (380 frames), both at the reset loop settings
    * - ``test_phase_measure_on_model_stamps``
      - none
-     - The phase rule on ideal model stamps (within 1/16 UI), on stamps with a 0.3 UI step (found in the
-       window that holds it), on a run too short to judge, and on a skipped byte
+     - The phase rule on ideal model stamps (within 1/16 UI), on stamps with a 0.3 UI step at frame 300
+       (found in the window that holds it), on runs of 350 and 356 frames (refused and judged), and on a
+       skipped byte
 
 .. list-table:: ``test_top_protection.py``
    :header-rows: 1

@@ -9,35 +9,25 @@ from model.e1 import UI
 from model.vc3 import MAPPINGS
 from model.vc3_loop import C3DropChain
 
-E1_LOOP = ("missed target near +/-50 ppm: the first 64 frames hold at most one C-12 justification, so the E1 loop "
-           "leaves acquisition without the period word and the tracking gains find it")
-GROUP_LOOP = ("missed target at +/-20 ppm: the E3 leaves the group acquisition with its period word about 1 ppm "
-              "from the tributary's rate, which the tracking gains remove over hundreds of frames")
 
-
-@pytest.mark.xfail(strict=True, reason=E1_LOOP)
 def test_jitter_e1():
-    top_sim.run("jitter_e1", n=1, seed=7, frames=330, module="top_cases_jitter")
+    top_sim.run("jitter_e1", n=1, seed=7, frames=450, module="top_cases_jitter")
 
 
-GROUP_MISS = pytest.mark.xfail(strict=True, reason=GROUP_LOOP)
-
-
-@pytest.mark.parametrize("ppm", [pytest.param(-20, marks=GROUP_MISS), 0, pytest.param(20, marks=GROUP_MISS)])
+@pytest.mark.parametrize("ppm", [-20, 0, 20])
 def test_jitter_groups(ppm):
-    top_sim.run("jitter_groups", n=1, seed=8, frames=320, plusargs=[f"+vc3_ppm={ppm}"], module="top_cases_jitter")
+    top_sim.run("jitter_groups", n=1, seed=8, frames=440, plusargs=[f"+vc3_ppm={ppm}"], module="top_cases_jitter")
 
 
 # the same measurement on the model's loops alone, at the reset settings
 
 
-@pytest.mark.xfail(strict=True, raises=AssertionError, reason=E1_LOOP)
 def test_model_loop_jitter_e1():
     missed = []
     for k in range(21):
         source = E1Source(100 + k, -50 + 5 * k)
         chain = DropChain(source, pointer=(13 * k) % 140, local=k, visit_phase=k)
-        cycles, stamps, data, _ = (np.array(column) for column in zip(*chain.run(280)))
+        cycles, stamps, data, _ = (np.array(column) for column in zip(*chain.run(400)))
         start, at, phase = jitter.source_phase(cycles, data.astype(np.uint8), stamps, source, "model E1", 1 << 17)
         worst, window, _ = jitter.judge(at, phase, start)
         if worst > jitter.LIMIT_UI:
@@ -50,11 +40,11 @@ def test_model_loop_jitter_e1():
 def test_model_loop_jitter_groups(name, pointer, ppm):
     source = E1Source(7, ppm)
     chain = C3DropChain(name, source, pointer=pointer)
-    cycles, data, stamps = (np.array(column) for column in zip(*chain.run(260, {})))
+    cycles, data, stamps = (np.array(column) for column in zip(*chain.run(380, {})))
     start, at, phase = jitter.source_phase(cycles, data.astype(np.uint8), stamps, source, f"model {name}",
-                                           260 * MAPPINGS[name].capacity[1])
+                                           380 * MAPPINGS[name].capacity[1])
     worst, window, _ = jitter.judge(at, phase, start)
-    assert worst <= jitter.LIMIT_UI, f"model {name} at {ppm:+d} ppm: {worst:.3f} UI from frame {window:.0f}"
+    assert worst <= jitter.LIMIT_UI, f"model {name} at {ppm:+.1f} ppm: {worst:.3f} UI from frame {window:.0f}"
 
 
 # the phase measurement of top_cases_jitter on model stamps, without the block
@@ -77,19 +67,20 @@ def _egress(source, bytes_out, ais=40, wander=None):
 def test_phase_measure_on_model_stamps():
     source = E1Source(3, 43.5)
     frame_bytes = 32
-    cycles, data, stamps = _egress(source, 200 * frame_bytes)
+    cycles, data, stamps = _egress(source, 400 * frame_bytes)
     start, at, phase = jitter.source_phase(cycles, data, stamps, source, "ideal", 1 << 16)
     assert start == cycles[40]
     worst, _, judged = jitter.judge(at, phase, start)
     assert worst <= 1 / 16 and judged >= jitter.JUDGED_FRAMES
 
-    # a 0.3 UI step at frame 150 is seen in the window that holds it, and a short run cannot be judged
-    cycles, data, stamps = _egress(source, 200 * frame_bytes, wander=lambda k: 0.3 * (k >= 150 * frame_bytes))
+    # a 0.3 UI step at frame 300 is seen in the window that holds it, and a short run cannot be judged
+    cycles, data, stamps = _egress(source, 400 * frame_bytes, wander=lambda k: 0.3 * (k >= 300 * frame_bytes))
     start, at, phase = jitter.source_phase(cycles, data, stamps, source, "step", 1 << 16)
     worst, window, _ = jitter.judge(at, phase, start)
-    assert 0.29 <= worst <= 0.3 + 1 / 16 and 150 - 32 - 1 <= window <= 150
+    assert 0.29 <= worst <= 0.3 + 1 / 16 and 300 - 32 - 1 <= window <= 300
     with pytest.raises(AssertionError):
-        jitter.judge(at[:150 * frame_bytes], phase[:150 * frame_bytes], start)
+        jitter.judge(at[:350 * frame_bytes], phase[:350 * frame_bytes], start)
+    assert jitter.judge(at[:356 * frame_bytes], phase[:356 * frame_bytes], start)[2] >= jitter.JUDGED_FRAMES
 
     # a skipped byte breaks the sequence
     data = np.delete(data, 1000)

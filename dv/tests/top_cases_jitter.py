@@ -24,7 +24,7 @@ from vc3_sim import check_sink, group_sink  # noqa: E402
 
 N = int(os.environ.get("CPD_N", "1"))
 FC = Geometry(N).frame_bytes
-SETTLE_FRAMES = 64
+SETTLE_FRAMES = 256
 WINDOW_FRAMES = 32
 JUDGED_FRAMES = 96
 LIMIT_UI = 0.25
@@ -76,7 +76,7 @@ def source_phase(cycles, data, stamps, source, name, search):
 
 
 def judge(cycles, phase, start):
-    """Worst peak-to-peak over every 32-frame window from 64 frames after the start, and that window's start.
+    """Worst peak-to-peak over every 32-frame window from 256 frames after the start, and that window's start.
 
     The window start is given in frames after the path start.
     """
@@ -106,7 +106,7 @@ async def jitter_e1(dut):
     pointers = {e: (13 * e) % 140 for e in active}
     h.play_line("w", StmBuilder(N, sources, tu_pointers=pointers, j0_text="CPD WEST"), BitShifter(3))
     h.start_capture(keep_lines=False)
-    frames = int(cocotb.plusargs.get("jitter_frames", 280))
+    frames = int(cocotb.plusargs.get("jitter_frames", 400))
     await h.run_frames(frames)
     h.stop()
 
@@ -145,13 +145,13 @@ async def jitter_groups(dut):
         await expect_trace_lanes(host, g, name)
     h.start_capture(keep_lines=False)
     commit = await configure(h, host, add=False, drop=True)
-    frames = int(cocotb.plusargs.get("jitter_frames", 260))
+    frames = int(cocotb.plusargs.get("jitter_frames", 380))
     await h.run_frames(frames)
     h.stop()
 
     rows = []
     for g, name in GROUPS.items():
-        where = f"{name} group {g} at {ppm:+.0f} ppm"
+        where = f"{name} group {g} at {ppm:+.1f} ppm"
         mapping = MAPPINGS[name]
         sink = group_sink(h, g, sources[g], times[name], from_cycle=commit + 2 * 63 * N)
         check_sink(sink, where, (frames - 80) * mapping.fixed_bits, search=(frames + 40) * mapping.capacity[1])

@@ -248,13 +248,17 @@ than 96 frames fails.
        order, and the phase within 0.25 UI peak-to-peak over every judged window
    * - ``jitter_groups``
      - 1
-     - An E3 and a DS3 group beside 21 E1s, dropped from clean TU-3s at -20, 0 and +20 ppm on the same line
-       with the same settings, run for 380 frames after the commit. Every bit once and in order, the egress
-       rule on every byte, and the phase within 0.25 UI peak-to-peak over every judged window
+     - An E3 and a DS3 group beside 21 E1s, dropped from clean TU-3s at -20, -2.4, 0, +2.2 and +20 ppm on the
+       same line with the same settings, run for 380 frames after the commit. At -2.4 and +2.2 ppm the first
+       E3 justification falls at the end of the group acquisition, and the model's group loop, started some
+       frames into the tributary as here, settles later there than at any other offset within 5 ppm of
+       nominal. Every bit once and in order, the egress rule on every byte, and the phase within 0.25 UI
+       peak-to-peak over every judged window
    * - ``test_model_loop_jitter_e1``, ``test_model_loop_jitter_groups``
      - none
      - The same rule on the model's E1 loop alone at 21 offsets from -50 to +50 ppm (400 frames), and on its
-       group loop for an E3 and a DS3 at -20, 0 and +20 ppm (380 frames), both at the reset loop settings
+       group loop for an E3 and a DS3 at -20, -2.4, 0, +2.2 and +20 ppm (380 frames), both at the reset loop
+       settings. The model's paths start with their tributaries, not some frames into them as at the top level
    * - ``test_phase_measure_on_model_stamps``
      - none
      - The phase rule on ideal model stamps (within 1/16 UI), on stamps with a 0.3 UI step at frame 300

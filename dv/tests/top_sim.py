@@ -1,4 +1,5 @@
 import fcntl
+import hashlib
 import os
 import re
 import sys
@@ -115,6 +116,10 @@ def build(n):
 
 def run(testcase, n=1, seed=1, frames=400, plusargs=(), module="top_cases"):
     build_dir = build(n)
+    # cases that differ only in their plusargs can run side by side under xdist, so they need names of their own
+    tag = f"{testcase}_{seed}"
+    if plusargs:
+        tag += "_" + hashlib.sha1(" ".join(plusargs).encode()).hexdigest()[:8]
     runner = _Verilator()
     results = runner.test(
         test_module=module,
@@ -124,11 +129,11 @@ def run(testcase, n=1, seed=1, frames=400, plusargs=(), module="top_cases"):
         seed=seed,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}",
                   f"+max_cycles={frames * 2430 * n}"] + list(plusargs)
-        + cpd_sim.coverage_plusargs(build_dir, f"coverage_{module}_{testcase}_{seed}"),
+        + cpd_sim.coverage_plusargs(build_dir, f"coverage_{module}_{tag}"),
         build_dir=build_dir,
         test_dir=HERE,
         extra_env={"CPD_N": str(n)},
-        results_xml=str(build_dir / f"{testcase}_{seed}.xml"),
+        results_xml=str(build_dir / f"{tag}.xml"),
     )
     total, failed = get_results(results)
     assert total > 0, f"{testcase}: no test ran"

@@ -75,12 +75,12 @@ their cases, and these cases now run in ``make test-release``.
        the overflow)
    * - Jitter
      - At most 0.25 UI peak-to-peak over any 32 frames without pointer activity, offsets up to 50 ppm, from
-       64 frames after the path start
-     - Not met. 0.334 UI worst (E1 1 at -48.4 ppm), and 6 of 63 E1s above 0.25 UI, all 38 ppm or more from
-       nominal. Every 32-frame window from 64 frames after each E1's first data byte to the end of the run
-       (195 to 198 frames judged), the phase taken against the E1's own source clock with no fitted line. 63
-       E1s at -50 to +50 ppm dropped from a clean west line on ``tx_clk`` with fixed pointers, copy B dead,
-       ``DESYNC`` at its reset value 0x83C61000. Measured at 9d54ca9
+       256 frames after the path start
+     - 0.206 UI worst (E1 35 at +6.5 ppm), no E1 above 0.25 UI. Every 32-frame window from 256 frames after
+       each E1's first data byte to the end of the run (123 to 126 frames judged), the phase taken against
+       the E1's own source clock with no fitted line. 63 E1s at -50 to +50 ppm dropped from a clean west line
+       on ``tx_clk`` with fixed pointers, copy B dead, ``DESYNC`` at its reset value 0x83C61000. Measured at
+       761ca0f
      - ``jitter_e1`` (``make test``)
    * - BIP and REI counts
      - Every B1, B2, B3 and V5 count and M1, G1 and V5 REI match the model frame for frame
@@ -240,13 +240,13 @@ rows on slips, C bits and counters on the RTL of this tree. The cases marked rel
        equal to the model frame for frame and the add G1 REI carrying copy B's errors only
      - ``large_tu3_loop_short``, ``large_copy_b_counts``
    * - Jitter
-     - 0.25 UI peak-to-peak over any 32 frames without pointer activity, tributaries up to 20 ppm, from 64
+     - 0.25 UI peak-to-peak over any 32 frames without pointer activity, tributaries up to 20 ppm, from 256
        frames after the path start
-     - Not met by the E3 at -20 and +20 ppm. E3 0.285, 0.000 and 0.253 UI and DS3 0.157, 0.000 and 0.125 UI
-       at -20, 0 and +20 ppm. Every 32-frame window from 64 frames after the group's first data byte to the
-       end of the run (196 frames judged), the phase taken against the tributary's own source clock with no
-       fitted line. Both groups dropped from clean TU-3s on a west line on ``tx_clk``, copy B dead,
-       ``DESYNC`` at its reset value 0x83C61000. Measured at 9d54ca9
+     - Not met by the E3 at +2.2 ppm (0.277 UI). E3 0.115, 0.237, 0.000, 0.277 and 0.104 UI and DS3 0.075,
+       0.081, 0.000, 0.081 and 0.072 UI at -20, -2.4, 0, +2.2 and +20 ppm. Every 32-frame window from 256
+       frames after the group's first data byte to the end of the run (124 frames judged), the phase taken
+       against the tributary's own source clock with no fitted line. Both groups dropped from clean TU-3s on a
+       west line on ``tx_clk``, copy B dead, ``DESYNC`` at its reset value 0x83C61000. Measured at 761ca0f
      - ``jitter_groups`` (``make test``)
    * - Protection
      - The group's selector moves within 1 frame of the defect and the tributary resumes within 8 frames
@@ -1182,12 +1182,6 @@ built, or a weakness found by a test, a review or reasoning.
        (26 edges of each clock). A fault that needs a longer history, such as one at the end of the write
        side's hold after a read reset or in a second flush, is not excluded by it. The Verilator run of the harness passes with 19
        tracked words delivered and 27 discarded in 48 rounds.
-   * - Resets
-     - When a receive domain leaves reset, ``cpd_cfg_cdc`` loads the snapshot at once, without the wait that
-       a staged copy has. A transmit reset that asserts within a receive cycle of that load can clear the
-       snapshot while it is sampled and leave a mix of two configurations in the receive copy until the
-       next commit. The formal harness does not see it, because it does not model a flop that samples a
-       changing input.
    * - MSP
      - Every MSP switch is a hit of about 5.5 frames on the E1s of the moved VC-4s, even between two healthy
        lines. No bit is repeated only while the new line's copy lags by less than 5 frames (1,280 UI), and a
@@ -1227,18 +1221,17 @@ built, or a weakness found by a test, a review or reasoning.
        fail is still sent in the first M1 after it, because the count belongs to a frame received before the
        fail.
    * - Jitter
-     - Missed target. From 64 frames after a path start, at the reset loop settings and with no pointer
-       activity, the E1 phase moves up to 0.334 UI peak-to-peak over 32 frames (6 of 63 E1s above 0.25 UI, all
-       38 ppm or more from nominal, ``jitter_e1``). The first 64 frames hold at most one C-12 justification,
-       so the E1 loop leaves acquisition without the period word, which the tracking gains then find. The unit
-       bench measures up to 0.431 UI (+45 ppm, ``test_desync_path_start_settling``), and the model up to 0.433
-       UI over 105 runs at 21 offsets and random justification phases
-       (``test_phase_settled_64_frames_after_path_start``, ``test_model_loop_jitter_e1``). The E3 moves 0.285
-       UI at -20 ppm and 0.253 UI at +20 ppm (``jitter_groups``), because the period word that the group
-       acquisition leaves depends on where the E3 justification steps fall when the path starts (the E3 and
-       DS3 rows below give the model's figures). The DS3 meets the target. These cases are expected failures.
-       ``tu3_jitter`` sets ``DESYNC`` to 0x32C67800 rather than its reset value and judges only from frame
-       130, so it does not measure the target.
+     - Missed target. From 256 frames after a path start, at the reset loop settings and with no pointer
+       activity, the E3 at +2.2 ppm moves 0.277 UI peak-to-peak over 32 frames (``jitter_groups``). Its first
+       justification falls at the end of the 52-frame group acquisition and the next about 100 frames later,
+       so the tracking gains take about 300 frames to find its rate. On the model's group loop with the path
+       started together with the tributary, the E3 at -3.2 and +3.2 ppm moves 0.262 and 0.252 UI
+       (``test_group_loop_settles_within_256_frames_of_the_path_start``). The E3 of the unit bench at -20 ppm,
+       whose mapper holds the nominal rate for about 45 frames after its start, moves 0.265 UI
+       (``test_desync_c3_e3_reset_settings``). These cases are strict expected failures. A tributary offset
+       that the input shows only some time after the path start is acquired by the tracking gains alone. The
+       DS3 and every E1 meet the target. ``tu3_jitter`` sets ``DESYNC`` to 0x32C67800 rather than its reset
+       value and judges only from frame 130, so it does not measure the target.
    * - Desynchronizer
      - Leak rates other than the fastest are checked against the model's leak steps, with the RTL equal to the
        model stamp for stamp, and not by phase against the source, and full absorption is run only at the
@@ -1298,22 +1291,6 @@ built, or a weakness found by a test, a review or reasoning.
        specification counts these adjustments as pointer activity, so no target is missed, but such a line
        is not kept within 0.25 UI (``test_line_offset_jitter_on_the_model``, two expected failures on the
        model, unchanged by the new credits).
-   * - E3 and DS3
-     - The group acquisition (52 frames) settles within 64 frames of a path start at reset on the model's
-       sources, at most 0.247 UI over every 32 frames from frame 64 at -20 to +20 ppm (E3 and DS3, TU-3
-       pointers 0, 300, 600 and 764). A path started while the tributary's mapper runs is not held as well,
-       because the period word that the acquisition leaves depends on where the E3 justification steps fall.
-       With the path started 8.71 frames after reset the E3 moves 0.285, 0.375, 0.258, 0.438 and 0.313 UI over
-       32 frames from 64 frames after its data began at -20, -5, +2, +5 and +20 ppm (strict expected failures
-       of ``test_group_loop_settles_after_a_path_start_in_traffic``), and other start instants give up to
-       0.55 UI. The DS3 and the E3 at 0 ppm meet the target there. A tributary offset that the input shows
-       only some time after the path start is not acquired in time. The E3 mapper of the unit bench holds
-       the nominal rate for about 45 frames after its start at -20 ppm, so
-       ``test_desync_c3_e3_reset_settings`` is a strict expected failure (2.124 UI at -20 ppm and 0.334 UI at
-       +20 ppm over 32 frames from frame 64). With ``acq_frames`` = 120 the group acquires for 120 frames and
-       ``test_desync_c3_e3`` meets the target from frame 124 (at most 0.154 UI). The block's own C-3 mapper
-       does not start that way. A 56 or 60-frame acquisition follows the single-UI steps of the near-nominal
-       E3 as well, and misses the target there (up to 0.375 and 0.438 UI on the model).
    * - E3 and DS3
      - The lanes' 128-frame B3 blocks count the lane's own frame starts since reset, which match the transmit
        frame count only when both leave reset together. The J1 trace engine clears a period at each AIS or

@@ -434,7 +434,8 @@ Resets
        domain sees the line exactly as a line with LOS, so MS-RDI, AU-AIS on every slot sourced from it and
        MSP SF follow. Its elastic store slots are re-centred by the read side when writes resume, and its DCC
        outputs show no valid byte. When the domain leaves reset it loads the configuration snapshot that the
-       transmit domain currently holds.
+       transmit domain currently holds. A transmit reset that asserts before this load is complete delays it
+       until the transmit reset has ended, and the domain then loads the reset configuration.
    * - ``tx_rst_n``
      - Everything on ``tx_clk`` returns to its reset state, including all configuration and tables. The
        transmit lines restart at row 0, column 0. ``pready`` stays low, the DCC outputs show no valid byte

@@ -528,18 +528,26 @@ cycle after every flip.
 Receive-domain copy
 ~~~~~~~~~~~~~~~~~~~
 
-``cpd_cfg_cdc`` keeps each receive domain's own copy. When the domain leaves reset it waits three cycles of
-its own clock for the toggle synchronizer to settle and then loads the current snapshot at once. After
-that, a change of the synchronized toggle captures the snapshot into a staging register, and the staged copy
-is applied on the clock edge after the first receive frame start (``rx_fs``) that comes at least three
-cycles after the capture. ``tx_rst_n`` reaches the receive domain only as a level from ``cpd_rst_level``.
-While that level is high, and for two cycles after it falls, the toggle is ignored, the last-seen value
-follows the synchronized toggle and a staged copy is discarded. A transmit reset clears the toggle and the
-snapshot, and a capture made during that clear can come up to two cycles before the level is seen. The
-three-cycle wait lets the level discard such a capture before it can be applied. A transmit reset alone
-therefore leaves the receive configuration unchanged until the first commit after it, whatever the number
-of commits before it. A receive reset alone
-returns the receive copy to the current active configuration, also whatever the commit history.
+``cpd_cfg_cdc`` keeps each receive domain's own copy. A change of the synchronized toggle captures the
+snapshot into a staging register, and the staged copy is applied on the clock edge after the first receive
+frame start (``rx_fs``) that comes at least three cycles after the capture. ``tx_rst_n`` reaches the
+receive domain only as a level from ``cpd_rst_level``. While that level is high, and for two cycles after it
+falls, the toggle is ignored, the last-seen value follows the synchronized toggle and a staged copy is
+discarded. A transmit reset clears the toggle and the snapshot, and a capture made during that clear can
+come up to two cycles before the level is seen. The three-cycle wait lets the level discard such a capture
+before it can be applied. A transmit reset alone therefore leaves the receive configuration unchanged until
+the first commit after it, whatever the number of commits before it.
+
+When the domain leaves reset, its copy holds the reset configuration. After three cycles of its own clock,
+which let the toggle synchronizer settle, the first cycle with the level low captures the snapshot into the
+staging register as the start-up load. It is applied three cycles later, as a staged copy is, but without
+waiting for ``rx_fs``. The level is high for the first four cycles after the receive reset releases, so
+without a transmit reset or a commit the copy is loaded on the eighth clock edge. If the level rises before
+the start-up load is applied, the capture is discarded, and the start-up load is made again once the level
+has fallen, from the snapshot then held. After a transmit reset that is the reset configuration. A toggle
+change during the start-up load captures the newer snapshot, which is then applied in the same way. The
+receive copy is therefore never loaded from a snapshot that a transmit reset may be clearing. A receive
+reset alone returns the receive copy to the current active configuration, whatever the commit history.
 
 Indirect table access
 ---------------------

@@ -17,6 +17,7 @@ module cpd_cfg_cdc
   logic           toggle_seen;
   logic     [1:0] settle;
   logic           running;
+  logic           loading;
   logic           staged;
   logic     [1:0] young;
   cpd_cfg_t       stage_cfg;
@@ -43,16 +44,19 @@ module cpd_cfg_cdc
   );
 
   // A transmit reset clears the toggle and the snapshot, and the level can be seen up to two edges after a
-  // capture made during that clear. A staged copy is therefore held for two edges before it may be applied,
-  // so the level discards it first.
-  assign capture = running && !tx_in_reset && (toggle_sync != toggle_seen);
-  assign apply   = running && staged && (young == '0) && rx_fs && !capture && !tx_in_reset;
+  // capture made during that clear. Every capture, the start-up load included, is therefore held for two
+  // edges before it may be applied, so the level discards it first.
+  assign capture = running && !tx_in_reset &&
+      ((toggle_sync != toggle_seen) || (loading && !staged));
+  assign apply = running && staged && (young == '0) && (rx_fs || loading) && !capture &&
+      !tx_in_reset;
 
-  // start-up, then staged updates applied at frame start
+  // start-up load, then staged updates applied at frame start
   always_ff @(posedge rx_clk or negedge rx_rst_n) begin
     if (!rx_rst_n) begin
       settle      <= '0;
       running     <= 1'b0;
+      loading     <= 1'b1;
       toggle_seen <= 1'b0;
       staged      <= 1'b0;
       young       <= '0;
@@ -71,19 +75,19 @@ module cpd_cfg_cdc
       end else if (capture) begin
         staged <= 1'b1;
       end
+      if (apply) begin
+        loading <= 1'b0;
+      end
       young <= capture ? '1 : (young >> 1);
     end
   end
 
-  // the snapshot is held for a whole frame after the toggle, so sampling it here is safe
+  // the snapshot is held for a whole frame after the toggle, so a staged capture samples it safely
   always_ff @(posedge rx_clk or negedge rx_rst_n) begin
     if (!rx_rst_n) begin
       stage_cfg <= CFG_RESET;
       cfg_o     <= CFG_RESET;
     end else begin
-      if (!running && settle == 2'(SETTLE_CYCLES - 1)) begin
-        cfg_o <= snap_i;
-      end
       if (capture) begin
         stage_cfg <= snap_i;
       end
@@ -97,6 +101,8 @@ module cpd_cfg_cdc
   a_cfg_only_at_fs :
   assert property (@(posedge rx_clk) disable iff (!rx_rst_n) running && $past(
       running
+  ) && !$past(
+      loading
   ) && (cfg_o != $past(
       cfg_o
   )) |-> $past(
@@ -108,6 +114,16 @@ module cpd_cfg_cdc
   ));
   a_nothing_staged_in_tx_reset :
   assert property (@(posedge rx_clk) disable iff (!rx_rst_n) tx_in_reset |=> !staged);
+  a_apply_after_hold :
+  assert property (@(posedge rx_clk) disable iff (!rx_rst_n) apply |-> !$past(
+      capture
+  ) && !$past(
+      capture, 2
+  ) && !$past(
+      tx_in_reset
+  ) && !$past(
+      tx_in_reset, 2
+  ));
 `endif
 
 endmodule

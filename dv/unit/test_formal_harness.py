@@ -14,6 +14,7 @@ sys.path.insert(0, str(HERE.parent))
 
 FORMAL = HERE.parent.parent / "syn" / "formal"
 J2_WORDS = 4 * 63
+POISON_BIT = 3
 TBL_J2_TX = 2
 TBL_MAPPER = 11
 
@@ -158,21 +159,44 @@ async def gray_sync(dut):
     assert rested[0] >= 20, f"destination settled only {rested[0]} times"
 
 
-async def frame_starts(dut, period):
+async def frame_starts(dut, period, rng):
+    """Frame starts, and a new free value for every sample of the snapshot that meets a clear."""
     cycle = 0
     while True:
         await FallingEdge(dut.rx_clk)
         cycle += 1
         dut.rx_fs_i.value = int(cycle % period == 0)
+        dut.noise_i.value = rng.getrandbits(3)
+
+
+async def transmit_reset(dut, rng, early):
+    """A transmit reset pulse. With early set, the receive edge just before it also samples the clear."""
+    if early:
+        await FallingEdge(dut.rx_clk)
+        dut.early_i.value = 1
+        await RisingEdge(dut.rx_clk)
+        await Timer(rng.randint(1, 4) * 1000 + 7, unit="ps")
+    else:
+        await Timer(rng.randint(1, 4) * 1000 + 7, unit="ps")
+    dut.commit_i.value = 0
+    dut.tx_rst_in_n.value = 0
+    dut.early_i.value = 0
+    await Timer(rng.randint(3, 60) * 1000 + 9, unit="ps")
+    dut.tx_rst_in_n.value = 1
 
 
 async def receive_resets(dut, rng):
+    """Receive resets. Once the tracked commit is delivered, most of them meet a transmit reset near the end of
+    the start-up wait."""
     while True:
         await ClockCycles(dut.rx_clk, rng.randint(300, 900))
         await Timer(rng.randint(1, 9) * 1000 + 3, unit="ps")
         dut.rx_rst_in_n.value = 0
         await Timer(rng.randint(3, 60) * 1000 + 5, unit="ps")
         dut.rx_rst_in_n.value = 1
+        if int(dut.shown.value) and rng.random() < 0.8:
+            await ClockCycles(dut.rx_clk, rng.randint(3, 7))
+            await transmit_reset(dut, rng, rng.random() < 0.5)
 
 
 async def host_commits(dut, rng, stats):
@@ -181,10 +205,7 @@ async def host_commits(dut, rng, stats):
         await FallingEdge(dut.tx_clk)
         dut.commit_i.value = 0
         if rng.random() < 0.002:
-            await Timer(rng.randint(1, 4) * 1000 + 7, unit="ps")
-            dut.tx_rst_in_n.value = 0
-            await Timer(rng.randint(3, 60) * 1000 + 9, unit="ps")
-            dut.tx_rst_in_n.value = 1
+            await transmit_reset(dut, rng, rng.random() < 0.3)
             continue
         if int(dut.settled.value) and int(dut.tx_up.value) == 6 and rng.random() < 0.1:
             dut.commit_i.value = 1
@@ -195,7 +216,7 @@ async def host_commits(dut, rng, stats):
 @cocotb.test()
 async def cfg_cdc(dut):
     rng = random.Random(59)
-    for name in ("commit_i", "pick_i", "rx_fs_i"):
+    for name in ("commit_i", "pick_i", "rx_fs_i", "noise_i", "early_i"):
         getattr(dut, name).value = 0
     dut.tx_clk.value = 0
     dut.rx_clk.value = 0
@@ -204,10 +225,10 @@ async def cfg_cdc(dut):
     await power_on(dut.por_n)
     Clock(dut.tx_clk, 10.0, unit="ns").start()
     Clock(dut.rx_clk, 10.37, unit="ns").start()
-    cocotb.start_soon(frame_starts(dut, 40))
+    cocotb.start_soon(frame_starts(dut, 40, rng))
 
     # each round tracks one commit from a fresh start, with resets of either side in mid-traffic
-    stats = {"commits": 0, "delivered": 0, "changes": 0}
+    stats = {"commits": 0, "delivered": 0, "changes": 0, "start_up_discarded": 0, "poison_staged": 0}
     for _ in range(6):
         dut.por_n.value = 0
         dut.tx_rst_in_n.value = 0
@@ -218,16 +239,28 @@ async def cfg_cdc(dut):
         dut.rx_rst_in_n.value = 1
         commits = cocotb.start_soon(host_commits(dut, rng, stats))
         resets = cocotb.start_soon(receive_resets(dut, rng))
+        discarded = poisoned = 0
         for _ in range(4000):
             await RisingEdge(dut.rx_clk)
             stats["changes"] += int(dut.moved.value)
+
+            # a discarded start-up capture, and a capture of the free value, as the unit holds them
+            now = int(dut.boot_discarded.value)
+            stats["start_up_discarded"] += now and not discarded
+            discarded = now
+            now = int(dut.u_dut.staged.value) and (
+                (int(dut.u_dut.stage_cfg.value) ^ int(dut.snap.value)) >> POISON_BIT & 1)
+            stats["poison_staged"] += now and not poisoned
+            poisoned = now
         commits.cancel()
         resets.cancel()
         dut.commit_i.value = 0
+        dut.early_i.value = 0
         stats["delivered"] += int(dut.shown.value) == 1
     dut._log.info("cfg_cdc %s", stats)
     assert stats["delivered"] >= 4, f"tracked commit delivered in only {stats['delivered']} rounds"
     assert stats["changes"] >= 100 and stats["commits"] >= 200, stats
+    assert stats["start_up_discarded"] >= 4 and stats["poison_staged"] >= 10, stats
 
 
 @cocotb.test()

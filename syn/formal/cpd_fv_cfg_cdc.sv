@@ -8,13 +8,15 @@ module cpd_fv_cfg_cdc
     input logic rx_rst_in_n,
     input logic commit_i,
     input logic pick_i,
-    input logic rx_fs_i
+    input logic rx_fs_i,
+    input logic [2:0] noise_i,
+    input logic early_i
 );
 
   localparam int unsigned SYNC_EDGES = 5;
-  localparam int unsigned SETTLE_EDGES = 3;
   localparam int unsigned TX_RESET_EDGES = 6;
   localparam logic [2:0] GAP_DONE = 3'd6;
+  localparam logic [3:0] LOAD_EDGES = 4'd11;
 
   logic     tx_rst_n;
   logic     rx_rst_n;
@@ -23,9 +25,12 @@ module cpd_fv_cfg_cdc
   logic     mark;
   logic     phase;
   cpd_cfg_t snap;
+  cpd_cfg_t sample;
   cpd_cfg_t cfg;
   logic     cfg_mark;
   logic     cfg_phase;
+  logic     cfg_loaded;
+  logic     cfg_poison;
 
   cpd_rst_sync u_tx_rst (
       .clk      (tx_clk),
@@ -63,11 +68,49 @@ module cpd_fv_cfg_cdc
     end
   end
 
-  // every commit changes the low bit of the snapshot, and only the tracked one sets the next
+  // Every commit changes the low bit of the snapshot, and only the tracked one sets the next. Bit 2 is set in
+  // every snapshot and clear in the reset value, so it shows a loaded receive copy. Bit 3 is the poison,
+  // which no snapshot carries.
   always_comb begin
     snap    = CFG_RESET;
     snap[0] = CFG_RESET[0] ^ phase;
     snap[1] = CFG_RESET[1] ^ mark;
+    snap[2] = !CFG_RESET[2];
+  end
+
+  // Receive edges from a transmit reset's assertion up to the first one that finds it released sample the
+  // clear. They see a free value with the poison bit.
+  logic clearing;
+
+  always_ff @(posedge rx_clk or negedge tx_rst_n) begin
+    if (!tx_rst_n) begin
+      clearing <= 1'b1;
+    end else begin
+      clearing <= 1'b0;
+    end
+  end
+
+  // An edge just before the assertion can sample the clear as well. early_i poisons any edge, and the
+  // reset must then assert before the next receive edge.
+  logic owed;
+  logic broken;
+
+  always_ff @(posedge rx_clk or negedge por_n) begin
+    if (!por_n) begin
+      owed   <= 1'b0;
+      broken <= 1'b0;
+    end else begin
+      owed <= early_i && !clearing;
+      if (owed && !clearing) broken <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    sample = snap;
+    if (clearing || early_i) begin
+      sample[2:0] = noise_i;
+      sample[3]   = !CFG_RESET[3];
+    end
   end
 
   cpd_cfg_cdc u_dut (
@@ -75,13 +118,15 @@ module cpd_fv_cfg_cdc
       .rx_rst_n(rx_rst_n),
       .rx_fs   (rx_fs_i),
       .tx_rst_n(tx_rst_n),
-      .snap_i  (snap),
+      .snap_i  (sample),
       .toggle_i(toggle),
       .cfg_o   (cfg)
   );
 
-  assign cfg_phase = cfg[0] ^ CFG_RESET[0];
-  assign cfg_mark  = cfg[1] ^ CFG_RESET[1];
+  assign cfg_phase  = cfg[0] ^ CFG_RESET[0];
+  assign cfg_mark   = cfg[1] ^ CFG_RESET[1];
+  assign cfg_loaded = cfg[2] ^ CFG_RESET[2];
+  assign cfg_poison = cfg[3] ^ CFG_RESET[3];
 
   // tracked commit, the first one made with pick_i high
   always_ff @(posedge tx_clk or negedge por_n) begin
@@ -89,20 +134,6 @@ module cpd_fv_cfg_cdc
       picked <= 1'b0;
     end else if (tracked_commit) begin
       picked <= 1'b1;
-    end
-  end
-
-  // receive edges since the receive reset released, the domain runs from the third
-  logic [1:0] rx_up;
-  logic       running;
-
-  assign running = (rx_up == 2'(SETTLE_EDGES));
-
-  always_ff @(posedge rx_clk or negedge rx_rst_n) begin
-    if (!rx_rst_n) begin
-      rx_up <= '0;
-    end else if (!running) begin
-      rx_up <= rx_up + 1'b1;
     end
   end
 
@@ -114,6 +145,19 @@ module cpd_fv_cfg_cdc
       tx_up <= '0;
     end else if (tx_up != 3'(TX_RESET_EDGES)) begin
       tx_up <= tx_up + 1'b1;
+    end
+  end
+
+  // receive edges since the receive reset released, restarted until the transmit reset is six edges past
+  logic [3:0] quiet;
+
+  always_ff @(posedge rx_clk or negedge rx_rst_n) begin
+    if (!rx_rst_n) begin
+      quiet <= '0;
+    end else if (tx_up != 3'(TX_RESET_EDGES)) begin
+      quiet <= '0;
+    end else if (quiet != LOAD_EDGES) begin
+      quiet <= quiet + 1'b1;
     end
   end
 
@@ -147,31 +191,42 @@ module cpd_fv_cfg_cdc
 
   assign settled = (gap == GAP_DONE) && (toggle == toggle_ref) && !flipped;
 
-  // rises of the tracked mark while running, a reload at start-up excluded
+  // rises of the tracked mark in a loaded copy, the start-up load excluded
   logic       mark_q;
   logic       phase_q;
-  logic       running_q;
+  logic       loaded_q;
   logic       fs_q;
   logic       rise;
   logic       moved;
   logic [1:0] shown;
 
-  assign rise  = running_q && running && cfg_mark && !mark_q;
-  assign moved = running_q && running && ({cfg_mark, cfg_phase} != {mark_q, phase_q});
+  assign rise  = loaded_q && cfg_loaded && cfg_mark && !mark_q;
+  assign moved = loaded_q && cfg_loaded && ({cfg_mark, cfg_phase} != {mark_q, phase_q});
 
   always_ff @(posedge rx_clk or negedge por_n) begin
     if (!por_n) begin
-      mark_q    <= 1'b0;
-      phase_q   <= 1'b0;
-      running_q <= 1'b0;
-      fs_q      <= 1'b0;
-      shown     <= '0;
+      mark_q   <= 1'b0;
+      phase_q  <= 1'b0;
+      loaded_q <= 1'b0;
+      fs_q     <= 1'b0;
+      shown    <= '0;
     end else begin
-      mark_q    <= cfg_mark;
-      phase_q   <= cfg_phase;
-      running_q <= running;
-      fs_q      <= rx_fs_i;
+      mark_q   <= cfg_mark;
+      phase_q  <= cfg_phase;
+      loaded_q <= cfg_loaded;
+      fs_q     <= rx_fs_i;
       if (rise && shown != 2'd2) shown <= shown + 1'b1;
+    end
+  end
+
+  // a start-up capture discarded by the transmit reset level, seen inside the unit for the cover only
+  logic boot_discarded;
+
+  always_ff @(posedge rx_clk or negedge rx_rst_n) begin
+    if (!rx_rst_n) begin
+      boot_discarded <= 1'b0;
+    end else if (!cfg_loaded && u_dut.staged && u_dut.tx_in_reset) begin
+      boot_discarded <= 1'b1;
     end
   end
 
@@ -187,21 +242,26 @@ module cpd_fv_cfg_cdc
       assume (!por_n && !tx_rst_in_n && !rx_rst_in_n);
       else assume (por_n);
     if (!settled || tx_up != 3'(TX_RESET_EDGES)) assume (!commit_i);
+    assume (!broken);
   end
 
   always_comb begin
     if (por_n) begin
       assert (2'(shown + 2'(rise)) <= 2'd1);
       if (cfg_mark) assert (picked);
-      if (mark && settled && running) assert (cfg_mark);
+      if (mark && settled && cfg_loaded) assert (cfg_mark);
+      if (quiet == LOAD_EDGES) assert (cfg_loaded);
       if (moved) assert (fs_q);
       if (moved) assert ({cfg_mark, cfg_phase} == {last_mark, last_phase});
+      assert (!cfg_poison);
     end
   end
 
   always_comb begin
-    cover (por_n && shown == 2'd1 && !cfg_mark && running);
+    cover (por_n && shown == 2'd1 && !cfg_mark && cfg_loaded);
     cover (por_n && shown == 2'd1 && !tx_rst_n);
+    cover (por_n && boot_discarded && cfg_loaded);
+    cover (por_n && u_dut.staged && (u_dut.stage_cfg[3] != CFG_RESET[3]));
   end
 `else
   a_tracked_once :
@@ -210,8 +270,11 @@ module cpd_fv_cfg_cdc
   a_tracked_not_early :
   assert property (@(posedge rx_clk) disable iff (!por_n) cfg_mark |-> picked);
 
+  a_loaded :
+  assert property (@(posedge rx_clk) disable iff (!por_n) quiet == LOAD_EDGES |-> cfg_loaded);
+
   a_tracked_delivered :
-  assert property (@(posedge rx_clk) disable iff (!por_n) mark && settled && running |-> cfg_mark);
+  assert property (@(posedge rx_clk) disable iff (!por_n) mark && settled && cfg_loaded |-> cfg_mark);
 
   a_change_at_fs :
   assert property (@(posedge rx_clk) disable iff (!por_n) moved |-> fs_q);
@@ -219,12 +282,25 @@ module cpd_fv_cfg_cdc
   a_change_to_last_commit :
   assert property (@(posedge rx_clk) disable iff (!por_n) moved |-> {cfg_mark, cfg_phase} == {last_mark, last_phase});
 
+  a_no_poison :
+  assert property (@(posedge rx_clk) disable iff (!por_n) !cfg_poison);
+
   // the stimulus keeps the host's own spacing of commits
   a_commit_spacing :
   assert property (@(posedge tx_clk) disable iff (!por_n) commit_i |-> settled && tx_up == 3'(TX_RESET_EDGES));
 
+  // and poisons an edge outside a clear only when the reset asserts before the next one
+  a_early_before_reset :
+  assert property (@(posedge rx_clk) disable iff (!por_n) owed |-> clearing);
+
   c_delivered_and_replaced :
-  cover property (@(posedge rx_clk) shown == 2'd1 && !cfg_mark && running);
+  cover property (@(posedge rx_clk) shown == 2'd1 && !cfg_mark && cfg_loaded);
+
+  c_start_up_discarded_and_made :
+  cover property (@(posedge rx_clk) boot_discarded && cfg_loaded);
+
+  c_poison_staged :
+  cover property (@(posedge rx_clk) u_dut.staged && (u_dut.stage_cfg[3] != CFG_RESET[3]));
 `endif
 
 endmodule

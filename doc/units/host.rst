@@ -540,14 +540,24 @@ the first commit after it, whatever the number of commits before it.
 
 When the domain leaves reset, its copy holds the reset configuration. After three cycles of its own clock,
 which let the toggle synchronizer settle, the first cycle with the level low captures the snapshot into the
-staging register as the start-up load. It is applied three cycles later, as a staged copy is, but without
-waiting for ``rx_fs``. The level is high for the first four cycles after the receive reset releases, so
-without a transmit reset or a commit the copy is loaded on the eighth clock edge. If the level rises before
-the start-up load is applied, the capture is discarded, and the start-up load is made again once the level
-has fallen, from the snapshot then held. After a transmit reset that is the reset configuration. A toggle
-change during the start-up load captures the newer snapshot, which is then applied in the same way. The
-receive copy is therefore never loaded from a snapshot that a transmit reset may be clearing. A receive
-reset alone returns the receive copy to the current active configuration, whatever the commit history.
+staging register as the start-up load. It is applied five cycles later, without waiting for ``rx_fs``. The
+level is high for the first four cycles after the receive reset releases, so without a transmit reset or a
+commit the copy is loaded on the tenth clock edge. If the level rises before the start-up load is applied,
+the capture is discarded, and the start-up load is made again once the level has fallen, from the snapshot
+then held. After a transmit reset that is the reset configuration. A toggle change during the start-up load
+captures the newer snapshot, which is then applied in the same way, so a commit delays the load by at most
+five cycles. The receive copy is therefore never loaded from a snapshot that a transmit reset may be
+clearing. A receive reset alone returns the receive copy to the current active configuration, whatever the
+commit history.
+
+The start-up capture is not announced by the toggle, so it can sample a snapshot that a commit is changing.
+The toggle changes one transmit cycle after the snapshot, and only that toggle change replaces the capture,
+two receive edges after the first edge that samples it. At equal clocks that first edge is at most the
+second receive edge after the start-up capture, so the new capture is made by the fourth. With the receive
+clock twice as fast as the transmit clock, the bound stated under Resets in :doc:`../interface`, it is at
+most the third, and the new capture comes at the fifth edge. The start-up capture is therefore held for
+four cycles, where a staged copy is held for two, so a capture that met a commit is replaced before it can
+be applied.
 
 Indirect table access
 ---------------------

@@ -17,6 +17,9 @@ SECOND_FRAMES = 3
 UNITS = 6
 PERIOD_PS = 10000
 RX_PERIODS_PS = (10004, 9998)
+# A receive copy is loaded 12 receive edges after the receive reset input releases, two in the reset
+# synchronizer and ten in cpd_cfg_cdc. One more transmit cycle covers the phase of the receive clock.
+RX_LOAD_CYCLES = 13
 
 # register offsets, as documented
 ID, BUILD, SCRATCH, COMMIT, COMMIT_COUNT = 0x0000, 0x0004, 0x0008, 0x0010, 0x0014
@@ -1179,7 +1182,7 @@ async def cfg_cdc_resets(dut):
             await frames(0.1)
             assert rx_framer(line) == reset_value, "receive copy in reset"
             getattr(dut, name).value = 1
-            for _ in range(12):
+            for _ in range(RX_LOAD_CYCLES):
                 await RisingEdge(dut.clk)
             assert rx_framer(line) == active, \
                 f"after {commits} commits the receive reset did not load the snapshot"
@@ -1208,7 +1211,7 @@ async def cfg_cdc_resets(dut):
     await h.write(COMMIT, 1)
     await h.wait_commit()
     dut.rx_e_rst_in_n.value = 1
-    for _ in range(12):
+    for _ in range(RX_LOAD_CYCLES):
         await RisingEdge(dut.clk)
     assert rx_framer(1) == framer_struct(1, 1, 1, 1, 1)
 

@@ -11,18 +11,23 @@ module cpd_cfg_cdc
 );
 
   localparam int unsigned SETTLE_CYCLES = 3;
+  localparam int unsigned CAPTURE_HOLD = 2;
+  localparam int unsigned START_HOLD = 4;
+  localparam logic [START_HOLD-1:0] CAPTURE_YOUNG = START_HOLD'((1 << CAPTURE_HOLD) - 1);
+  localparam logic [START_HOLD-1:0] START_YOUNG = '1;
 
-  logic           tx_in_reset;
-  logic           toggle_sync;
-  logic           toggle_seen;
-  logic     [1:0] settle;
-  logic           running;
-  logic           loading;
-  logic           staged;
-  logic     [1:0] young;
-  cpd_cfg_t       stage_cfg;
-  logic           capture;
-  logic           apply;
+  logic                      tx_in_reset;
+  logic                      toggle_sync;
+  logic                      toggle_seen;
+  logic     [           1:0] settle;
+  logic                      running;
+  logic                      loading;
+  logic                      staged;
+  cpd_cfg_t                  stage_cfg;
+  logic                      capture;
+  logic                      apply;
+
+  logic     [START_HOLD-1:0] young;
 
   // transmit reset as a level in this domain, held two edges past its release so the toggle has settled
   cpd_rst_level #(
@@ -44,8 +49,11 @@ module cpd_cfg_cdc
   );
 
   // A transmit reset clears the toggle and the snapshot, and the level can be seen up to two edges after a
-  // capture made during that clear. Every capture, the start-up load included, is therefore held for two
-  // edges before it may be applied, so the level discards it first.
+  // capture made during that clear. Every capture, the start-up load included, is therefore held for at
+  // least two edges before it may be applied, so the level discards it first. The start-up capture is made
+  // at any edge and can meet a commit's change of the snapshot. With the receive clock twice as fast as the
+  // transmit clock, that commit's toggle change makes a new capture by the fifth edge after the start-up
+  // capture, so the start-up capture is held for four edges and is replaced before it can be applied.
   assign capture = running && !tx_in_reset &&
       ((toggle_sync != toggle_seen) || (loading && !staged));
   assign apply = running && staged && (young == '0) && (rx_fs || loading) && !capture &&
@@ -78,7 +86,7 @@ module cpd_cfg_cdc
       if (apply) begin
         loading <= 1'b0;
       end
-      young <= capture ? '1 : (young >> 1);
+      young <= capture ? (loading ? START_YOUNG : CAPTURE_YOUNG) : (young >> 1);
     end
   end
 
@@ -114,6 +122,12 @@ module cpd_cfg_cdc
   ));
   a_nothing_staged_in_tx_reset :
   assert property (@(posedge rx_clk) disable iff (!rx_rst_n) tx_in_reset |=> !staged);
+  for (genvar edge_back = 1; edge_back <= START_HOLD; edge_back++) begin : g_start_up_hold
+    a_start_up_hold :
+    assert property (@(posedge rx_clk) disable iff (!rx_rst_n) apply && loading |-> !$past(
+        capture, edge_back
+    ));
+  end
   a_apply_after_hold :
   assert property (@(posedge rx_clk) disable iff (!rx_rst_n) apply |-> !$past(
       capture

@@ -8,6 +8,7 @@ from pathlib import Path
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
+from cocotb.utils import get_sim_time
 
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parent))
@@ -15,6 +16,9 @@ sys.path.insert(0, str(HERE.parent))
 FORMAL = HERE.parent.parent / "syn" / "formal"
 J2_WORDS = 4 * 63
 POISON_BIT = 3
+RX_PERIOD_PS = 10_370
+RX_FAST_PS = 5_600
+TX_PERIOD_PS = 10_000
 TBL_J2_TX = 2
 TBL_MAPPER = 11
 
@@ -159,14 +163,23 @@ async def gray_sync(dut):
     assert rested[0] >= 20, f"destination settled only {rested[0]} times"
 
 
-async def frame_starts(dut, period, rng):
-    """Frame starts, and a new free value for every sample of the snapshot that meets a clear."""
+async def frame_starts(dut, period, rng, aim):
+    """Frame starts, and a new free value for every sample of the snapshot that meets a clear or a commit.
+
+    A commit seen here before its flip changes the snapshot within half a transmit cycle, before the next rising
+    edge or soon after it, and an edge that follows a change not yet seen by the receive side is the first edge
+    after it.
+    """
     cycle = 0
     while True:
         await FallingEdge(dut.rx_clk)
         cycle += 1
         dut.rx_fs_i.value = int(cycle % period == 0)
         dut.noise_i.value = rng.getrandbits(3)
+        near = int(dut.fresh.value) or (int(dut.commit.value) and not int(dut.flipped.value))
+        dut.meet_i.value = int(near and (aim["force"] or rng.random() < 0.5))
+        if not near:
+            aim["force"] = False
 
 
 async def transmit_reset(dut, rng, early):
@@ -185,29 +198,58 @@ async def transmit_reset(dut, rng, early):
     dut.tx_rst_in_n.value = 1
 
 
-async def receive_resets(dut, rng):
-    """Receive resets. Once the tracked commit is delivered, most of them meet a transmit reset near the end of
-    the start-up wait."""
+async def receive_resets(dut, rng, aim):
+    """Receive resets. Once the tracked commit is delivered, half of them meet a transmit reset near the end of
+    the start-up wait. The others ask for a commit that changes the snapshot between the sixth and the seventh
+    receive edge after the release, where the start-up capture samples it, and hold other commits back until
+    the host's spacing allows that one."""
     while True:
         await ClockCycles(dut.rx_clk, rng.randint(300, 900))
+        transmit = int(dut.shown.value) and rng.random() < 0.5
+        if not transmit:
+            aim["hold"] = True
+            while not (int(dut.settled.value) and int(dut.tx_up.value) == 6):
+                await RisingEdge(dut.rx_clk)
         await Timer(rng.randint(1, 9) * 1000 + 3, unit="ps")
         dut.rx_rst_in_n.value = 0
         await Timer(rng.randint(3, 60) * 1000 + 5, unit="ps")
         dut.rx_rst_in_n.value = 1
-        if int(dut.shown.value) and rng.random() < 0.8:
+        if transmit:
             await ClockCycles(dut.rx_clk, rng.randint(3, 7))
             await transmit_reset(dut, rng, rng.random() < 0.5)
+        else:
+            await ClockCycles(dut.rx_clk, 5)
+            now = get_sim_time(unit="ps")
+            aim["window"] = (now + aim["rx_period"], now + 2 * aim["rx_period"])
 
 
-async def host_commits(dut, rng, stats):
-    """Commits whenever the host's spacing allows, now and then a transmit reset instead."""
+async def host_commits(dut, rng, stats, aim):
+    """Commits whenever the host's spacing allows, now and then a transmit reset instead. A requested commit is
+    made at the falling edge half a cycle before the rising edge that falls in its window, if the spacing
+    allows it then."""
     while True:
         await FallingEdge(dut.tx_clk)
         dut.commit_i.value = 0
+        allowed = int(dut.settled.value) and int(dut.tx_up.value) == 6
+        if aim["window"]:
+            flip = get_sim_time(unit="ps") + TX_PERIOD_PS // 2
+            if aim["window"][0] < flip < aim["window"][1]:
+                aim.update(window=None, hold=False)
+                if allowed:
+                    dut.commit_i.value = 1
+                    dut.pick_i.value = int(rng.random() < 0.3)
+                    aim["force"] = True
+                    stats["commits"] += 1
+                    stats["aimed"] += 1
+            elif flip >= aim["window"][1]:
+                aim.update(window=None, hold=False)
+            continue
+        if aim["hold"]:
+            continue
         if rng.random() < 0.002:
             await transmit_reset(dut, rng, rng.random() < 0.3)
             continue
-        if int(dut.settled.value) and int(dut.tx_up.value) == 6 and rng.random() < 0.1:
+        if allowed and rng.random() < 0.1:
             dut.commit_i.value = 1
             dut.pick_i.value = int(rng.random() < 0.3)
             stats["commits"] += 1
@@ -216,30 +258,39 @@ async def host_commits(dut, rng, stats):
 @cocotb.test()
 async def cfg_cdc(dut):
     rng = random.Random(59)
-    for name in ("commit_i", "pick_i", "rx_fs_i", "noise_i", "early_i"):
+    for name in ("commit_i", "pick_i", "rx_fs_i", "noise_i", "early_i", "meet_i"):
         getattr(dut, name).value = 0
     dut.tx_clk.value = 0
     dut.rx_clk.value = 0
     dut.tx_rst_in_n.value = 0
     dut.rx_rst_in_n.value = 0
     await power_on(dut.por_n)
-    Clock(dut.tx_clk, 10.0, unit="ns").start()
-    Clock(dut.rx_clk, 10.37, unit="ns").start()
-    cocotb.start_soon(frame_starts(dut, 40, rng))
+    Clock(dut.tx_clk, TX_PERIOD_PS, unit="ps").start()
+    aim = {"window": None, "force": False, "hold": False, "rx_period": RX_PERIOD_PS}
+    cocotb.start_soon(frame_starts(dut, 40, rng, aim))
 
-    # each round tracks one commit from a fresh start, with resets of either side in mid-traffic
-    stats = {"commits": 0, "delivered": 0, "changes": 0, "start_up_discarded": 0, "poison_staged": 0}
-    for _ in range(6):
+    # Each round tracks one commit from a fresh start, with resets of either side in mid-traffic. Every other
+    # round runs the receive clock faster than the transmit clock, where the toggle of a commit that the
+    # start-up capture meets takes more receive edges to arrive.
+    stats = {"commits": 0, "delivered": 0, "changes": 0, "start_up_discarded": 0, "poison_staged": 0,
+             "aimed": 0, "start_up_met": 0, "start_up_met_fast": 0}
+    rx_clock = None
+    for round_index in range(6):
         dut.por_n.value = 0
         dut.tx_rst_in_n.value = 0
         dut.rx_rst_in_n.value = 0
+        if rx_clock:
+            rx_clock.stop()
+        aim["rx_period"] = RX_FAST_PS if round_index % 2 else RX_PERIOD_PS
+        rx_clock = Clock(dut.rx_clk, aim["rx_period"], unit="ps")
+        rx_clock.start()
         await Timer(21_503, unit="ps")
         dut.por_n.value = 1
         dut.tx_rst_in_n.value = 1
         dut.rx_rst_in_n.value = 1
-        commits = cocotb.start_soon(host_commits(dut, rng, stats))
-        resets = cocotb.start_soon(receive_resets(dut, rng))
-        discarded = poisoned = 0
+        commits = cocotb.start_soon(host_commits(dut, rng, stats, aim))
+        resets = cocotb.start_soon(receive_resets(dut, rng, aim))
+        discarded = poisoned = met = 0
         for _ in range(4000):
             await RisingEdge(dut.rx_clk)
             stats["changes"] += int(dut.moved.value)
@@ -252,8 +303,15 @@ async def cfg_cdc(dut):
                 (int(dut.u_dut.stage_cfg.value) ^ int(dut.snap.value)) >> POISON_BIT & 1)
             stats["poison_staged"] += now and not poisoned
             poisoned = now
+
+            # a start-up capture of a sample that met a commit, replaced and then applied
+            now = int(dut.boot_met.value) and int(dut.cfg_loaded.value)
+            if now and not met:
+                stats["start_up_met_fast" if round_index % 2 else "start_up_met"] += 1
+            met = now
         commits.cancel()
         resets.cancel()
+        aim.update(window=None, force=False, hold=False)
         dut.commit_i.value = 0
         dut.early_i.value = 0
         stats["delivered"] += int(dut.shown.value) == 1
@@ -261,6 +319,7 @@ async def cfg_cdc(dut):
     assert stats["delivered"] >= 4, f"tracked commit delivered in only {stats['delivered']} rounds"
     assert stats["changes"] >= 100 and stats["commits"] >= 200, stats
     assert stats["start_up_discarded"] >= 4 and stats["poison_staged"] >= 10, stats
+    assert stats["start_up_met"] + stats["start_up_met_fast"] >= 8 and stats["start_up_met_fast"] >= 3, stats
 
 
 @cocotb.test()

@@ -10,13 +10,14 @@ module cpd_fv_cfg_cdc
     input logic pick_i,
     input logic rx_fs_i,
     input logic [2:0] noise_i,
-    input logic early_i
+    input logic early_i,
+    input logic meet_i
 );
 
   localparam int unsigned SYNC_EDGES = 5;
   localparam int unsigned TX_RESET_EDGES = 6;
   localparam logic [2:0] GAP_DONE = 3'd6;
-  localparam logic [3:0] LOAD_EDGES = 4'd11;
+  localparam logic [3:0] LOAD_EDGES = 4'd15;
 
   logic     tx_rst_n;
   logic     rx_rst_n;
@@ -105,9 +106,36 @@ module cpd_fv_cfg_cdc
     end
   end
 
+  // A sample can also meet a commit's change of the snapshot. meet_i poisons the first receive edge after the
+  // change, seen by fresh, and any other edge on the condition that the change falls in the same step.
+  logic flip_mark;
+  logic flip_seen;
+  logic fresh;
+  logic meet_owed;
+
+  assign fresh = (flip_mark != flip_seen);
+
+  always_ff @(posedge tx_clk or negedge por_n) begin
+    if (!por_n) begin
+      flip_mark <= 1'b0;
+    end else if (commit) begin
+      flip_mark <= !flip_mark;
+    end
+  end
+
+  always_ff @(posedge rx_clk or negedge por_n) begin
+    if (!por_n) begin
+      flip_seen <= 1'b0;
+      meet_owed <= 1'b0;
+    end else begin
+      flip_seen <= flip_mark;
+      meet_owed <= meet_i && !fresh;
+    end
+  end
+
   always_comb begin
     sample = snap;
-    if (clearing || early_i) begin
+    if (clearing || early_i || meet_i) begin
       sample[2:0] = noise_i;
       sample[3]   = !CFG_RESET[3];
     end
@@ -230,11 +258,43 @@ module cpd_fv_cfg_cdc
     end
   end
 
+  // a start-up capture of a sample that met a commit, seen inside the unit for the cover only
+  logic boot_met;
+
+  always_ff @(posedge rx_clk or negedge rx_rst_n) begin
+    if (!rx_rst_n) begin
+      boot_met <= 1'b0;
+    end else if (u_dut.loading && u_dut.capture && meet_i && !clearing && !early_i) begin
+      boot_met <= 1'b1;
+    end
+  end
+
 `ifdef FORMAL
   (* gclk *)logic step_clk;
   logic started = 1'b0;
 
   always_ff @(posedge step_clk) started <= 1'b1;
+
+  // neither clock ticks three times between two edges of the other, so they are at most 2:1 apart
+  logic [1:0] tx_count = '0;
+  logic [1:0] rx_count = '0;
+  logic [1:0] tx_seen = '0;
+  logic [1:0] rx_seen = '0;
+  logic [1:0] tx_since;
+  logic [1:0] rx_since;
+
+  assign tx_since = tx_count - tx_seen;
+  assign rx_since = rx_count - rx_seen;
+
+  always_ff @(posedge tx_clk) begin
+    tx_count <= tx_count + 1'b1;
+    rx_seen  <= rx_count;
+  end
+
+  always_ff @(posedge rx_clk) begin
+    rx_count <= rx_count + 1'b1;
+    tx_seen  <= tx_count;
+  end
 
   // the host commits at most once per frame and never in the first frame after a reset
   always_comb begin
@@ -243,6 +303,9 @@ module cpd_fv_cfg_cdc
       else assume (por_n);
     if (!settled || tx_up != 3'(TX_RESET_EDGES)) assume (!commit_i);
     assume (!broken);
+    if (meet_owed) assume (fresh);
+    assume (tx_since <= 2'd2);
+    assume (rx_since <= 2'd2);
   end
 
   always_comb begin
@@ -262,6 +325,7 @@ module cpd_fv_cfg_cdc
     cover (por_n && shown == 2'd1 && !tx_rst_n);
     cover (por_n && boot_discarded && cfg_loaded);
     cover (por_n && u_dut.staged && (u_dut.stage_cfg[3] != CFG_RESET[3]));
+    cover (por_n && boot_met && cfg_loaded);
   end
 `else
   a_tracked_once :
@@ -293,6 +357,10 @@ module cpd_fv_cfg_cdc
   a_early_before_reset :
   assert property (@(posedge rx_clk) disable iff (!por_n) owed |-> clearing);
 
+  // and for a commit only at the first edge after a change or at an edge that meets it
+  a_meet_at_change :
+  assert property (@(posedge rx_clk) disable iff (!por_n) meet_owed |-> fresh);
+
   c_delivered_and_replaced :
   cover property (@(posedge rx_clk) shown == 2'd1 && !cfg_mark && cfg_loaded);
 
@@ -301,6 +369,9 @@ module cpd_fv_cfg_cdc
 
   c_poison_staged :
   cover property (@(posedge rx_clk) u_dut.staged && (u_dut.stage_cfg[3] != CFG_RESET[3]));
+
+  c_start_up_met_and_made :
+  cover property (@(posedge rx_clk) boot_met && cfg_loaded);
 `endif
 
 endmodule

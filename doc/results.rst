@@ -767,7 +767,10 @@ environments and the faults each was shown to catch.
      - Unbounded
    * - Two-bank table commit of the mapper
      - Unbounded
-   * - Receive configuration handshake, under any reset order
+   * - Receive configuration handshake, under any reset order, with a sample taken during a transmit
+       reset's clear or at a commit's change of the snapshot as a free value
+     - Unbounded, clocks within 2:1
+   * - Line status crossing, with synchronizer bits that resolve late
      - Unbounded
    * - Ping-pong buffer of the VC-4 cross-connect
      - Unbounded, at N = 2 with a shortened frame
@@ -1182,6 +1185,11 @@ built, or a weakness found by a test, a review or reasoning.
        (26 edges of each clock). A fault that needs a longer history, such as one at the end of the write
        side's hold after a read reset or in a second flush, is not excluded by it. The Verilator run of the harness passes with 19
        tracked words delivered and 27 discarded in 48 rounds.
+   * - Formal
+     - ``read_slang`` does not make a flop clocked by a ``gclk`` wire a flop of the solver's step, as
+       ``read_verilog -formal`` does, so the ``step_clk`` of each harness is a free clock. Its only use, the flop that holds the resets asserted until the first
+       step, then holds them for a free number of steps, which allows a longer reset at the start and nothing
+       else. A harness flop that must change at every step cannot be written this way.
    * - MSP
      - Every MSP switch is a hit of about 5.5 frames on the E1s of the moved VC-4s, even between two healthy
        lines. No bit is repeated only while the new line's copy lags by less than 5 frames (1,280 UI), and a
@@ -1273,9 +1281,10 @@ built, or a weakness found by a test, a review or reasoning.
      - ``cpd_desync`` and ``cpd_vc12_xc`` have no layout on this tree's RTL (Unit layouts gives each attempt
        and the best figure), and that of ``cpd_lo_rx`` did not finish. ``cpd_lo_rx``, ``cpd_mapper``,
        ``cpd_host``, ``cpd_ho_pohgen`` and ``cpd_rx_framer`` keep layouts
-       made before recovery and removal were checked, so their reset timing is unchecked. The synchronizers in
-       ``cpd_top`` itself are timed by no layout, because the block is laid out unit by unit, and each unit
-       takes its reset port with the port budget in their place. The layout constraints name reset
+       made before recovery and removal were checked, so their reset timing is unchecked. The reset
+       synchronizers in ``cpd_top`` itself are timed by no layout, because the block is laid out unit by
+       unit, and each unit takes its reset port with the port budget in their place. The line status crossing
+       is laid out alone as ``cpd_line_sts_cdc``. The layout constraints name reset
        synchronizer and level flops by instance name (``*rst*.stage*``, ``*caught*``), so a synchronizer
        renamed without ``rst`` would lose its exception and show as a failing crossing. The full design is only synthesized. The top-level test on the whole synthesized netlist has not run (its
        Verilator build was unfinished after 57 minutes). Routed netlists of six units have run top-level

@@ -434,8 +434,10 @@ Resets
        domain sees the line exactly as a line with LOS, so MS-RDI, AU-AIS on every slot sourced from it and
        MSP SF follow. Its elastic store slots are re-centred by the read side when writes resume, and its DCC
        outputs show no valid byte. When the domain leaves reset it loads the configuration snapshot that the
-       transmit domain currently holds. A transmit reset that asserts before this load is complete delays it
-       until the transmit reset has ended, and the domain then loads the reset configuration.
+       transmit domain currently holds. A transmit reset that asserts three or more receive cycles before this
+       load is applied delays it until the transmit reset has ended, and the domain then loads the reset
+       configuration. One that asserts later leaves the snapshot from before it, as a transmit reset alone
+       does.
    * - ``tx_rst_n``
      - Everything on ``tx_clk`` returns to its reset state, including all configuration and tables. The
        transmit lines restart at row 0, column 0. ``pready`` stays low, the DCC outputs show no valid byte
@@ -461,7 +463,9 @@ On a receive reset the transmit side of that line sees the following. Edges are 
   not is discarded, which can only happen to the report of a frame that ended within four ``tx_clk``
   cycles before the reset. No report is delivered twice, and the frame in which the reset asserts gives
   no report.
-* LOS is seen at the same edges, so MS-RDI, AU-AIS and MSP SF follow as for a line with LOS.
+* LOS is seen at the same edges, so MS-RDI, AU-AIS and MSP SF follow as for a line with LOS. It stays
+  set until at least two ``tx_clk`` edges after the synchronized receive reset has released, also while a
+  stopped receive clock holds the domain in reset.
 * The DCC outputs and the report strobe stay low until two ``tx_clk`` edges after the synchronized receive
   reset has released. Bytes and reports then come only from frames received after the reset.
 
@@ -471,6 +475,11 @@ cycles), can instead be delivered after the reset. Each receive domain stops wri
 12 of its own cycles after the transmit reset releases, and the bytes it drops meanwhile are not counted
 as overflow. A commit that a receive domain has captured but not yet applied when it sees the
 transmit reset is discarded, and the receive configuration stays as it was.
+
+A receive domain whose clock is stopped does not follow commits, and one whose clock stops across a transmit
+reset also misses the first commit after it. Once the line's receive clock stopped bit (``LINE_STS`` bit 9)
+has cleared, the receive configuration of that line is the active one after the next commit, so software
+commits again then. A commit with no change is allowed for this.
 
 Targets
 -------

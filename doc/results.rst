@@ -1185,6 +1185,13 @@ built, or a weakness found by a test, a review or reasoning.
        (26 edges of each clock). A fault that needs a longer history, such as one at the end of the write
        side's hold after a read reset or in a second flush, is not excluded by it. The Verilator run of the harness passes with 19
        tracked words delivered and 27 discarded in 48 rounds.
+   * - Resets
+     - A commit reaches a receive domain as a change of a one-bit toggle, so a domain whose clock is stopped
+       across two commits keeps its old copy when the clock returns, and one stopped across a transmit reset
+       misses the first commit after it. The specification asks software to commit again once the receive
+       clock stopped bit has cleared. After a transmit reset, a line whose receive clock has already stopped
+       shows its last status, healthy or not, for about 60 transmit cycles, until the clock activity detector
+       declares the stopped clock again. No test stops a receive clock across a commit or a transmit reset.
    * - Formal
      - ``read_slang`` does not make a flop clocked by a ``gclk`` wire a flop of the solver's step, as
        ``read_verilog -formal`` does, so the ``step_clk`` of each harness is a free clock. Its only use, the flop that holds the resets asserted until the first

@@ -306,7 +306,7 @@ module cpd_top
 
     // the receive reset reaches transmit logic only as a synchronized level, which shows as LOS
     cpd_line_sts_cdc u_line_sts_cdc (
-      .rx_rst_n  (rx_rst_in_n[l]),
+      .rx_rst_n  (rx_rst_sync_n[l]),
       .rx_sts_i  (rx_line_sts),
       .clk       (tx_clk),
       .rst_n     (tx_rst_sync_n),

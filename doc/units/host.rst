@@ -531,9 +531,9 @@ Receive-domain copy
 ``cpd_cfg_cdc`` keeps each receive domain's own copy. A change of the synchronized toggle captures the
 snapshot into a staging register, and the staged copy is applied on the clock edge after the first receive
 frame start (``rx_fs``) that comes at least three cycles after the capture. ``tx_rst_n`` reaches the
-receive domain only as a level from ``cpd_rst_level``. While that level is high, and for two cycles after it
-falls, the toggle is ignored, the last-seen value follows the synchronized toggle and a staged copy is
-discarded. A transmit reset clears the toggle and the snapshot, and a capture made during that clear can
+receive domain only as a level from ``cpd_rst_level``, which stays high for two cycles after the release
+has been seen. While the level is high the toggle is ignored, the last-seen value follows the synchronized
+toggle and a staged copy is discarded. A transmit reset clears the toggle and the snapshot, and a capture made during that clear can
 come up to two cycles before the level is seen. The three-cycle wait lets the level discard such a capture
 before it can be applied. A transmit reset alone therefore leaves the receive configuration unchanged until
 the first commit after it, whatever the number of commits before it.
@@ -549,6 +549,11 @@ captures the newer snapshot, which is then applied in the same way, so a commit 
 five cycles. The receive copy is therefore never loaded from a snapshot that a transmit reset may be
 clearing. A receive reset alone returns the receive copy to the current active configuration, whatever the
 commit history.
+
+The toggle carries only the parity of the commits. A receive domain whose clock is stopped across two
+commits sees no change when the clock returns, and across a transmit reset it sees the first commit's toggle
+change together with the level and ignores it. Its copy then stays behind the active configuration until the
+next commit, which software makes once the receive clock stopped bit has cleared.
 
 The start-up capture is not announced by the toggle, so it can sample a snapshot that a commit is changing.
 The toggle changes one transmit cycle after the snapshot, and only that toggle change replaces the capture,

@@ -98,7 +98,8 @@ Ports
      - Meaning
    * - ``rx_rst_n``
      - in
-     - Receive reset as it enters the block, before its synchronizer
+     - Synchronized receive reset of the line, which asserts with the reset input and releases when the
+       receive domain leaves reset
    * - ``rx_sts_i``
      - in
      - ``cpd_line_sts_t`` of the framer and the receive SOH unit (rx domain)
@@ -325,7 +326,8 @@ Line status crossing
 
 Every bit of ``rx_sts_i`` is a level and passes two synchronizer flops on its own and then one more flop, so
 a change reaches ``sts_o`` at the third or fourth transmit edge after it. The receive reset reaches the
-transmit domain through ``cpd_rst_level`` with a hold of 2 cycles and sets ``los``. The first flop of that
+transmit domain through ``cpd_rst_level`` with a hold of 2 cycles and sets ``los``. The level follows the
+synchronized receive reset, so it stays high while the receive domain is held in reset by a stopped clock. The first flop of that
 level can resolve one edge late, which is why the status takes one flop more. A status sampled while the
 receive reset clears it therefore reaches ``sts_o`` no earlier than the LOS that masks it, and the
 transmit side never sees a partly cleared status without LOS. The ``line_sts_cdc`` proof of ``syn/formal``

@@ -39,7 +39,7 @@ module cpd_fv_line_sts_cdc
   end
 
   cpd_line_sts_cdc u_dut (
-      .rx_rst_n  (rx_rst_in_n),
+      .rx_rst_n  (rx_rst_n),
       .rx_sts_i  (source),
       .clk       (tx_clk),
       .rst_n     (tx_rst_n),
@@ -47,22 +47,23 @@ module cpd_fv_line_sts_cdc
       .sts_o     (sts)
   );
 
-  // transmit edges since the receive reset last released
+  // transmit edges since the receive domain last left reset
   logic [1:0] released;
   logic       window;
   logic       masked;
 
-  always_ff @(posedge tx_clk or negedge rx_rst_in_n) begin
-    if (!rx_rst_in_n) begin
+  always_ff @(posedge tx_clk or negedge rx_rst_n) begin
+    if (!rx_rst_n) begin
       released <= '0;
     end else if (released != 2'd2) begin
       released <= released + 1'b1;
     end
   end
 
-  // From the receive reset until two transmit edges after its release, the transmit side sees the held
-  // status or LOS, never a status that the reset has partly cleared.
-  assign window = !rx_rst_in_n || (released != 2'd2);
+  // From the receive reset until two transmit edges after the receive domain has left it, the transmit
+  // side sees the held status or LOS, never a status that the reset has partly cleared. The receive clock
+  // may stop, and the domain then stays in reset after the reset input has released.
+  assign window = !rx_rst_n || (released != 2'd2);
   assign masked = sts.los || (sts == steady_i);
 
   // bits other than LOS that differ from the held status

@@ -957,13 +957,21 @@ the cell count includes fill and tap cells. The RTL of each unit is the same at 
      - +1,248.4 / +1,631.0 ps
      - +53.0 / +38.6 ps
    * - ``cpd_cfg_cdc``
-     - 64aa149
-     - 33,648
-     - 4,785 um2
-     - +1,266.9 / +1,629.5 ps
-     - +66.6 / +28.4 ps
-     - +1,259.5 / +1,619.1 ps
-     - +103.3 / +55.1 ps
+     - 23a4cee
+     - 29,504
+     - 3,863 um2
+     - +1,216.3 / +1,591.4 ps
+     - +62.8 / +26.8 ps
+     - +1,144.1 / +1,554.7 ps
+     - +98.0 / +54.9 ps
+   * - ``cpd_line_sts_cdc``
+     - 6b838bb
+     - 360
+     - 43 um2
+     - +1,638.9 / +1,795.9 ps
+     - +59.5 / +28.2 ps
+     - +1,826.7 / +1,887.0 ps
+     - +29.6 / +35.7 ps
 On its earlier layout ``cpd_vc4_xc`` showed removal slack of -81.7 ps at WC and -26.2 ps at BC on 63 endpoints
 once its reset port was timed, which the new layout repairs with delay buffers on the reset tree.
 
@@ -1035,12 +1043,6 @@ takes the machine's memory alone.
      - 19,779 um2
      - +535.4 / +1,319.6 ps
      - +37.2 / +6.1 ps
-   * - ``cpd_cfg_cdc``
-     - bb9ec5c
-     - 32,471
-     - 4,415 um2
-     - +1,142.3 / +1,547.1 ps
-     - +67.3 / +30.5 ps
    * - ``cpd_ho_pohgen``
      - 698bc0d
      - 19,926

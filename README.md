@@ -110,10 +110,9 @@ Measured from 256 frames after a path start, every E1 and the DS3 meet the jitte
 it at +2.2 ppm (0.277 UI), where its first justification falls at the end of the group acquisition.
 
 `make pnr` checks recovery and removal as well as setup and hold. It meets every target on this tree's RTL of
-`cpd_vc4_xc`, `cpd_tx_soh`, `cpd_ho_pohmon`, `cpd_hopp`, `cpd_rx_soh`, `cpd_cfg_cdc` and the line status crossing
-`cpd_line_sts_cdc`. `cpd_desync`,
-`cpd_vc12_xc` and `cpd_lo_rx` have no layout on this tree's RTL, and the other units keep layouts made before
-recovery and removal were checked. `make synth` has not been run on this tree's RTL.
+`cpd_vc4_xc`, `cpd_tx_soh`, `cpd_ho_pohmon`, `cpd_hopp`, `cpd_rx_soh`, `cpd_cfg_cdc` and the line status
+crossing `cpd_line_sts_cdc`. `cpd_desync`, `cpd_vc12_xc` and `cpd_lo_rx` have no layout on this tree's RTL,
+and the other units keep layouts made before recovery and removal were checked. `make synth` has not been run on this tree's RTL.
 The modes are therefore not yet a release. The known issues of `doc/results.rst` list what is left.
 
 ## Repository

@@ -1,6 +1,7 @@
 # The unbounded proof does not converge (abc pdr passed frame 72 without a result, and the k-induction
 # step fails without invariants that hold through a flush), so this task is a bounded check. At 52 steps
 # it ends in about two minutes on one core, and the solve time grows by half a minute per step there.
+# Beside the tests of a two-core CI run it took 586 s, so its time limit is 1200 s.
 [tasks]
 bmc
 cover
@@ -8,7 +9,7 @@ cover
 [options]
 bmc: mode bmc
 bmc: depth 52
-bmc: timeout 600
+bmc: timeout 1200
 cover: mode cover
 cover: depth 48
 multiclock on

@@ -286,6 +286,15 @@ into two files and documents. The eight-core row at bc7e0f8 is the landing run o
      - Commit
      - Time
      - Outcome
+   * - Two cores (``taskset -c 0,1``, ``JOBS=2``), with the jitter cases from 256 frames and the two
+       crossing proofs
+     - c3212b8
+     - 110.8 min, which misses the 75 min aimed at for a two-core machine
+     - 559 passed tests and 10 expected failures (the test stage took 95.7 min), lines 99.8% (3,993 of
+       4,002), branches 99.1% (2,376 of 2,398), 85 of 85 cover points, 37 of 40 mutants killed, 2 proved equivalent and 1 waived, every formal task passed
+       (967 s in all, of which 586 s for the FIFO's bounded check). A second two-core run of a later commit
+       ran on two other cores beside it for its first 82 minutes and was stopped, and a layout ran on two
+       more for its first 30 minutes
    * - Two cores (``taskset -c 0,1``, ``JOBS=2``), with the jitter, configuration and reset cases
      - b4b4540
      - 56.7 min, failed
@@ -749,7 +758,7 @@ No survivor is open.
 Formal proofs
 -------------
 
-``make formal`` passed every task in the two-core CI run of commit 5b2bad3. Each property also runs as
+``make formal`` passed every task in the two-core CI runs of commits 5b2bad3 and c3212b8. Each property also runs as
 concurrent SVA in Verilator. The proofs are listed in ``syn/formal/README.rst`` with their sizes, times,
 environments and the faults each was shown to catch.
 
@@ -1273,6 +1282,11 @@ built, or a weakness found by a test, a review or reasoning.
    * - Reset
      - B1 and B2 of the first two frames after a transmit reset are sent as zero by rule, so a receiver counts
        B1 and B2 errors in the second frame. The gate-level X check has not been repeated since.
+   * - Tests
+     - The two-core CI run of c3212b8 took 110.8 minutes against the 75 aimed at, 95.7 of them in the
+       test stage. It shared the machine with a second two-core run for 82 minutes, and a run alone on two
+       cores has not been measured on this tree. Beside the tests on the same two cores the FIFO's bounded
+       check took 586 s and the configuration proof 180 s.
    * - Tests
      - ``second_counters`` and the STM-16 top-level cases other than ``add_path``, ``loop`` and the
        concatenation cases run only in ``make test-release``, not in CI, because together they take about an

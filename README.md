@@ -91,11 +91,10 @@ pytest-xdist and NumPy (`dv/requirements.txt`).
 
 CI runs `.ci/run`: lint and elaboration, then `make test` with coverage, with the proofs and mutants beside
 it. `make synth`, `make pnr` and `make gates` need the OpenROAD flow in `$FLOW_HOME` and run outside CI.
-A clean-clone `.ci/run` on two cores (`taskset -c 0,1`, `JOBS=2`, empty `HOME`) took 56.7 minutes at commit
-b4b4540 (530 tests in 48.9 minutes, 99.8% of lines, 99.1% of branches, all 85 cover points, 37 mutants killed,
-2 proved and 1 waived, every formal task passed), against the 75 minutes aimed at. Two of its tests failed there and
-were mended afterwards in their test files, which that run does not cover. `doc/results.rst` gives
-the other runs.
+A clean-clone `.ci/run` on two cores (`taskset -c 0,1`, `JOBS=2`, empty `HOME`) at commit c3212b8 took
+110.8 minutes, which misses the 75 minutes aimed at (559 tests passed and 10 expected failures in 95.7
+minutes, 99.8% of lines, 99.1% of branches, all 85 cover points, 37 mutants killed, 2 proved and 1 waived, every formal task passed).
+A second two-core run shared the machine for its first 82 minutes. `doc/results.rst` gives the other runs.
 
 ## Status
 

@@ -422,7 +422,7 @@ Both copies leave reset with the values in the table below.
      -
      - 15:8
      - 16
-     - ``desync.acq_frames``, frames of E1 acquisition, and of group acquisition where above 52
+     - ``desync.acq_frames``, frames of E1 acquisition, and of group acquisition where above 180
    * -
      -
      - 19:16

@@ -12,7 +12,9 @@ P_MAX = 136 << 24
 CREDIT_64 = 29127
 CREDIT_66 = 30037
 LEAK_Q = 256
-KP_BASE = 6
+ACQ_KP_BASE = 6
+ACQ_KI_BASE = 15
+KP_BASE = 7
 KI_BASE = 15
 EGRESS_LEAD = 512
 STORE_BYTES = 32
@@ -291,8 +293,8 @@ class EgressLoop:
             error = ((fill - FILL_CENTRE) << 8) - s.acc
             big = error << 16
             if s.acq:
-                kp = cfg.acq_kp_shift + KP_BASE
-                ki = cfg.acq_ki_shift + KI_BASE
+                kp = cfg.acq_kp_shift + ACQ_KP_BASE
+                ki = cfg.acq_ki_shift + ACQ_KI_BASE
             else:
                 kp = cfg.kp_shift + KP_BASE
                 ki = cfg.ki_shift + KI_BASE

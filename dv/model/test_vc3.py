@@ -836,7 +836,6 @@ PATH_START_FRAMES = 256
 # at f ppm an E3 departs from its nominal justification pattern only once in about 233 / f frames (90 frames
 # at 2.6 ppm), so the acquisition sees little of its rate
 NEAR_NOMINAL = [-3.2, -2.6, 2.6, 3.2]
-START_MISSES = {("E3", -3.2): 0.262, ("E3", 3.2): 0.252}
 
 
 def _judged_from_path_start(sink, result, cycles):
@@ -850,11 +849,7 @@ def _judged_from_path_start(sink, result, cycles):
 @pytest.mark.parametrize("name", ["E3", "DS3"])
 @pytest.mark.parametrize("ppm", [-20, -10, -5, -2, 0, 2, 5, 10, 20] + NEAR_NOMINAL)
 @pytest.mark.parametrize("seed, pointer", [(5, 300), (7, 600), (5, 0)])
-def test_group_loop_settles_within_256_frames_of_the_path_start(request, name, ppm, seed, pointer):
-    if (name, ppm) in START_MISSES:
-        request.applymarker(pytest.mark.xfail(strict=True, reason=(
-            f"missed target: up to {START_MISSES[name, ppm]} UI, the acquisition leaves the period word several ppm "
-            "further from nominal than the tributary, and the tracking gains take that back over hundreds of frames")))
+def test_group_loop_settles_within_256_frames_of_the_path_start(name, ppm, seed, pointer):
     source = E1Source(seed, ppm)
     chain = C3DropChain(name, source, pointer=pointer)
     chain.run(PATH_START_FRAMES + 100)

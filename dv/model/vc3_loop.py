@@ -16,9 +16,11 @@ from .vc3_bus import GROUP_EGRESS_LEAD, GROUP_SLOTS, GroupBus, GroupSink, GroupT
 CENTRE_BYTES = 56
 AVAIL_MIN = 21
 AVAIL_MAX = 96
-KP_BASE = 10
-KI_BASE = 19
-ACQ_FRAMES = 52
+KP_BASE = 11
+KI_BASE = 20
+ACQ_FRAMES = 180
+GEAR_FRAMES = 32
+GEARS = 4
 PULL_FRAMES = 16
 PULL_KP = 11
 ACQ_KP = 12
@@ -300,11 +302,14 @@ class GroupLoop:
             e = ((fill - rate.fill_centre) << 8) - s.acc - box(x) + rate.box_mean
             s.avg += (e - s.avg) >> SMOOTH
             big = s.avg << 16
-            # proportional pull-in, then a fast integral, then tracking
+            # proportional pull-in, then a fast integral, then gears down to tracking
             if s.acq > max(ACQ_FRAMES, cfg.acq_frames) - PULL_FRAMES:
                 kp, ki = PULL_KP, None
-            elif s.acq:
+            elif s.acq > GEARS * GEAR_FRAMES:
                 kp, ki = ACQ_KP, ACQ_KI
+            elif s.acq:
+                gear = (s.acq - 1) // GEAR_FRAMES
+                kp, ki = ACQ_KP + GEARS - gear, ACQ_KI + 2 * (GEARS - gear)
             else:
                 kp = cfg.kp_shift + KP_BASE
                 ki = cfg.ki_shift + KI_BASE

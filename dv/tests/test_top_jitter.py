@@ -10,22 +10,15 @@ from model.vc3 import MAPPINGS
 from model.vc3_loop import C3DropChain
 
 # An E3 within a few ppm of nominal justifies about once per 100 frames. At -2.4 and +2.2 ppm its first
-# justification falls in the last frames of the group acquisition of a path started as here, and the model's
-# group loop settles last of any offset within 5 ppm of nominal.
+# justification falls in the last frames of the fast group acquisition of a path started as here.
 NEAR_NOMINAL = (-2.4, 2.2)
-GROUP_LOOP = ("missed target at +2.2 ppm: the E3 moves 0.277 UI p-p in the window from frame 256, because its "
-              "first justification falls in the last frames of acquisition and the tracking gains take some 300 "
-              "frames to find its rate")
 
 
 def test_jitter_e1():
     top_sim.run("jitter_e1", n=1, seed=7, frames=450, module="top_cases_jitter")
 
 
-GROUP_MISS = pytest.mark.xfail(strict=True, reason=GROUP_LOOP)
-
-
-@pytest.mark.parametrize("ppm", [-20, NEAR_NOMINAL[0], 0, pytest.param(NEAR_NOMINAL[1], marks=GROUP_MISS), 20])
+@pytest.mark.parametrize("ppm", [-20, NEAR_NOMINAL[0], 0, NEAR_NOMINAL[1], 20])
 def test_jitter_groups(ppm):
     top_sim.run("jitter_groups", n=1, seed=8, frames=440, plusargs=[f"+vc3_ppm={ppm}"], module="top_cases_jitter")
 

@@ -483,9 +483,6 @@ def test_desync_c3_e3():
     e3_case("desync_c3_e3", LOOP_CFG, 124)
 
 
-@pytest.mark.xfail(strict=True, reason="missed target: 0.265 UI at -20 ppm over 32 frames from 256 frames after the "
-                   "path start. The bench's E3 mapper holds the nominal rate for about 45 frames after its start, "
-                   "which the 52-frame acquisition does not follow, and the tracking gains have not caught up by then")
 def test_desync_c3_e3_reset_settings():
     """The same E3 case at the reset loop settings, with the adjustment and the loss at frame 360 and jitter
     from 256 frames after the path start."""

@@ -26,6 +26,9 @@ module cpd_desync_gloop
   localparam int unsigned GAIN_SHIFT = 16;
   localparam int unsigned WIDE_W = ERR_W + GAIN_SHIFT;
   localparam int unsigned SHIFT_W = 6;
+  localparam int unsigned GEAR_SHIFT = $clog2(GROUP_GEAR_FRAMES);
+  localparam int unsigned GEAR_W = 8 - GEAR_SHIFT;
+  localparam int unsigned GEARED_FRAMES = GROUP_GEARS * GROUP_GEAR_FRAMES;
   localparam int signed LEAK_Q = 256;
   localparam int unsigned LEAK_SHIFT = 8;
   localparam int unsigned BYTE_TICKS_SHIFT = 7;
@@ -123,16 +126,24 @@ module cpd_desync_gloop
 
   // no integral term in the pull-in, so the start error does not wind up P
   logic                         pull_w;
+  logic           [ GEAR_W-1:0] gear_w;
 
+  // The last frames of acquisition step the gains down one gear at a time. A justification that falls near
+  // the end of the fast integral leaves P off by several ppm, and each gear takes most of that back before
+  // the next one halves the bandwidth.
   always_comb begin
     big_w  = wide_t'(err_q) <<< GAIN_SHIFT;
     pull_w = (r2.st.acq > group_acq_frames(cfg_i.acq_frames) - 8'(GROUP_PULL_FRAMES));
+    gear_w = GEAR_W'((r2.st.acq - 8'd1) >> GEAR_SHIFT);
     if (pull_w) begin
       kp_w = SHIFT_W'(GROUP_PULL_KP);
       ki_w = SHIFT_W'(GROUP_ACQ_KI);
-    end else if (r2.st.acq != '0) begin
+    end else if (r2.st.acq > 8'(GEARED_FRAMES)) begin
       kp_w = SHIFT_W'(GROUP_ACQ_KP);
       ki_w = SHIFT_W'(GROUP_ACQ_KI);
+    end else if (r2.st.acq != '0) begin
+      kp_w = SHIFT_W'(GROUP_ACQ_KP + GROUP_GEARS) - SHIFT_W'(gear_w);
+      ki_w = SHIFT_W'(GROUP_ACQ_KI + 2 * GROUP_GEARS) - SHIFT_W'({gear_w, 1'b0});
     end else begin
       kp_w = SHIFT_W'(cfg_i.kp_shift) + SHIFT_W'(GROUP_KP_BASE);
       ki_w = SHIFT_W'(cfg_i.ki_shift) + SHIFT_W'(GROUP_KI_BASE);

@@ -58,7 +58,9 @@ module cpd_desync_loop
   localparam int unsigned LEAK_SHIFT = $clog2(LEAK_Q);
   localparam int signed ACC_MAX = (1 << (DESYNC_ACC_W - 1)) - 1;
   localparam int signed ACC_MIN = -(1 << (DESYNC_ACC_W - 1));
-  localparam int unsigned KP_BASE = 6;
+  localparam int unsigned ACQ_KP_BASE = 6;
+  localparam int unsigned ACQ_KI_BASE = 15;
+  localparam int unsigned KP_BASE = 7;
   localparam int unsigned KI_BASE = 15;
 
   typedef logic [RD_W-1:0] rd_t;
@@ -160,8 +162,8 @@ module cpd_desync_loop
   always_comb begin
     big_w = wide_t'(err_q) <<< GAIN_SHIFT;
     if (v7.st.acq != '0) begin
-      kp_w = SHIFT_W'(cfg_i.acq_kp_shift) + SHIFT_W'(KP_BASE);
-      ki_w = SHIFT_W'(cfg_i.acq_ki_shift) + SHIFT_W'(KI_BASE);
+      kp_w = SHIFT_W'(cfg_i.acq_kp_shift) + SHIFT_W'(ACQ_KP_BASE);
+      ki_w = SHIFT_W'(cfg_i.acq_ki_shift) + SHIFT_W'(ACQ_KI_BASE);
     end else begin
       kp_w = SHIFT_W'(cfg_i.kp_shift) + SHIFT_W'(KP_BASE);
       ki_w = SHIFT_W'(cfg_i.ki_shift) + SHIFT_W'(KI_BASE);

@@ -22,6 +22,19 @@ def test_jitter_e1():
     top_sim.run("jitter_e1", n=1, seed=7, frames=450, module="top_cases_jitter")
 
 
+E1_STEP = ("missed target: after the first justification of a settled E1 near nominal the stamps step by 1/16 UI "
+           "every 7 to 8 frames, and 32 frames hold five steps (0.298 UI at -1.8 ppm, 0.291 UI at -2.7 ppm)")
+
+
+# the paths start some 18 frames into the line, so the first justifications leave from about 255 and 263
+# frames after the path start
+@pytest.mark.xfail(strict=True, reason=E1_STEP)
+@pytest.mark.parametrize("first", [268, 276])
+def test_jitter_e1_near_nominal(first):
+    top_sim.run("jitter_e1_near_nominal", n=1, seed=9, frames=450, plusargs=[f"+near_first={first}"],
+                module="top_cases_jitter")
+
+
 GROUP_MISS = pytest.mark.xfail(strict=True, reason=GROUP_LOOP)
 
 
@@ -43,6 +56,25 @@ def test_model_loop_jitter_e1():
         worst, window, _ = jitter.judge(at, phase, start)
         if worst > jitter.LIMIT_UI:
             missed.append(f"{-50 + 5 * k:+d} ppm {worst:.3f} UI from frame {window:.0f}")
+    assert not missed, f"{len(missed)} of 21 offsets: " + ", ".join(missed)
+
+
+def test_model_loop_jitter_e1_near_nominal():
+    missed, justified = [], 0
+    for k in range(0, 63, 3):
+        source, number = jitter.near_nominal(k, 200 + k, 266)
+        chain = DropChain(source, pointer=(13 * k) % 140, local=k, visit_phase=k)
+        chain.data.vc12.number = number
+        cycles, stamps, data, _ = (np.array(column) for column in zip(*chain.run(420)))
+        data = data.astype(np.uint8)
+        start, at, phase = jitter.source_phase(cycles, data, stamps, source, "model E1", 1 << 17)
+        _, bits = jitter.source_bits(data, source, "model E1", 1 << 17)
+        found = jitter.first_justification(chain.data.vc12.counts, bits, at, start)
+        justified += found is not None and found[0] >= jitter.SETTLE_FRAMES and found[1] >= jitter.JUDGED_FRAMES
+        worst, window, _ = jitter.judge(at, phase, start)
+        if worst > jitter.LIMIT_UI:
+            missed.append(f"{float(source.ppm):+.2f} ppm {worst:.3f} UI from frame {window:.0f}")
+    assert justified == 21, f"{justified} of 21 offsets justified in the judged frames"
     assert not missed, f"{len(missed)} of 21 offsets: " + ", ".join(missed)
 
 

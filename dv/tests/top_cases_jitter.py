@@ -12,7 +12,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import regs  # noqa: E402
 from harness import unwrap16  # noqa: E402
-from model import BitShifter, StmBuilder, match_stream  # noqa: E402
+from model import BitShifter, E1Source, StmBuilder, match_stream  # noqa: E402
 from model.e1 import UI  # noqa: E402
 from model.sdh import Geometry  # noqa: E402
 from model.vc3 import MAPPINGS, C3Builder, Tu3Placer, Vc3Source, Vc3StmBuilder  # noqa: E402
@@ -50,12 +50,10 @@ def window_spreads(times, values, window):
     return spreads
 
 
-def source_phase(cycles, data, stamps, source, name, search):
-    """Cycle of a path's first data byte, and the cycle and phase in UI of every byte after it.
+def source_bits(data, source, name, search):
+    """Index of a path's first data byte, and the source bit number of the first bit of every byte after it.
 
-    The phase of a byte is its egress stamp less the source instant of its first bit. Leading ones of the
-    first data byte may still be AIS, so the bits are matched from its first zero and the phase starts at the
-    next byte.
+    Leading ones of the first data byte may still be AIS, so the bits are matched from its first zero.
     """
     data = np.asarray(data, np.uint8)
     found = np.flatnonzero(data != 0xFF)
@@ -67,10 +65,18 @@ def source_phase(cycles, data, stamps, source, name, search):
     assert result is not None and result[1] >= 0, f"{name}: data from byte {first} not found in the source"
     _, at, matched, error = result
     assert error is None, f"{name}: sequence broken after {matched} bits in order"
+    return first, at + 8 - lead + 8 * np.arange(data.size - first - 1)
 
-    index = np.arange(first + 1, data.size)
-    source_bits = at + 8 - lead + 8 * (index - first - 1)
-    instants = source_bits * (UI / float(source.rate))
+
+def source_phase(cycles, data, stamps, source, name, search):
+    """Cycle of a path's first data byte, and the cycle and phase in UI of every byte after it.
+
+    The phase of a byte is its egress stamp less the source instant of its first bit, from the byte after the
+    first data byte.
+    """
+    first, bits = source_bits(data, source, name, search)
+    index = np.arange(first + 1, len(data))
+    instants = bits * (UI / float(source.rate))
     phase = (unwrap16(np.asarray(stamps)[index]).astype(float) - instants) / UI
     return int(cycles[first]), np.asarray(cycles)[index], phase
 
@@ -96,25 +102,33 @@ async def loop_settings(dut, apb):
     return value
 
 
-@cocotb.test()
-async def jitter_e1(dut):
-    """63 E1s at -50 to +50 ppm dropped from a clean west line on tx_clk, phase against each E1's own clock."""
+async def e1_paths(dut, sources, frames, mapper_starts=None):
+    """Run 63 x N E1s from a clean west line on tx_clk, and each E1's measured phase and source bit numbers."""
     h, apb, host = await bring_up(dut)
     await loop_settings(dut, apb)
-    active = active_e1s()
-    sources = e1_sources(61, active)
-    pointers = {e: (13 * e) % 140 for e in active}
-    h.play_line("w", StmBuilder(N, sources, tu_pointers=pointers, j0_text="CPD WEST"), BitShifter(3))
+    pointers = {e: (13 * e) % 140 for e in sources}
+    builder = StmBuilder(N, sources, tu_pointers=pointers, j0_text="CPD WEST")
+    for e, number in (mapper_starts or {}).items():
+        builder.vc12s[e].number = number
+    h.play_line("w", builder, BitShifter(3))
     h.start_capture(keep_lines=False)
-    frames = int(cocotb.plusargs.get("jitter_frames", 400))
     await h.run_frames(frames)
     h.stop()
 
-    rows = []
-    for e in active:
-        name = f"E1 {e} at {float(sources[e].ppm):+.1f} ppm"
+    paths = {}
+    for e, source in sources.items():
+        name = f"E1 {e} at {float(source.ppm):+.1f} ppm"
         cycles, data, stamps = h.egress_bytes(e)
-        start, cycles, phase = source_phase(cycles, data, stamps, sources[e], name, (frames + 8) * 256)
+        search = (frames + 8) * 256
+        start, at, phase = source_phase(cycles, data, stamps, source, name, search)
+        _, bits = source_bits(data, source, name, search)
+        paths[e] = (name, start, at, phase, bits)
+    return h, builder, paths
+
+
+def judge_paths(dut, h, paths):
+    rows = []
+    for name, start, cycles, phase, _ in paths.values():
         worst, at, judged = judge(cycles, phase, start)
         rows.append((name, worst, at, (start - h.tx_frames[0]["base"]) / FC, judged))
     for name, worst, at, began, judged in rows:
@@ -124,6 +138,78 @@ async def jitter_e1(dut):
     worst = max(rows, key=lambda r: r[1])
     dut._log.info(f"E1 jitter: worst {worst[1]:.3f} UI p-p ({worst[0]}), {len(missed)} of {len(rows)} E1s over "
                   f"{LIMIT_UI} UI")
+    return missed, worst
+
+
+@cocotb.test()
+async def jitter_e1(dut):
+    """63 E1s at -50 to +50 ppm dropped from a clean west line on tx_clk, phase against each E1's own clock."""
+    sources = e1_sources(61, active_e1s())
+    frames = int(cocotb.plusargs.get("jitter_frames", 400))
+    h, _, paths = await e1_paths(dut, sources, frames)
+    missed, worst = judge_paths(dut, h, paths)
+    assert not missed, f"{len(missed)} E1s over {LIMIT_UI} UI p-p, worst {worst[1]:.3f} UI ({worst[0]})"
+
+
+# E1s within a few ppm of nominal see no justification for hundreds of frames, and before the first one the
+# C-12 runs at exactly the nominal rate whatever the offset. Each upstream mapper starts far enough into its
+# justification pattern that its first justification falls in a line frame from first to first + 38.
+NEAR_SPREAD = 38
+
+
+def near_nominal(index, seed, first):
+    """E1 source at 1.5 to 6 ppm, alternately slow and fast, and the multiframe its upstream mapper starts at."""
+    source = E1Source(seed, (-1) ** index * (1.5 + 4.5 * (index // 2) / 31))
+    number = 0
+    while source.bits_for_multiframe(number) == 1024:
+        number += 1
+    frame = first + NEAR_SPREAD * (index % 16) / 15
+    start = number - int(frame / 4)
+    assert start >= 0, f"E1 at {float(source.ppm):+.2f} ppm justifies before frame {frame:.0f}"
+    return source, start
+
+
+def first_justification(counts, bits, cycles, start):
+    """Frames after the path start at which the first justified bit leaves, and the frames judged after it.
+
+    counts are the bits of each multiframe the mapper sent, and bits the source bit number of each egress byte.
+    """
+    counts = np.asarray(counts)
+    found = np.flatnonzero(counts != 1024)
+    if not found.size:
+        return None
+    byte = np.searchsorted(bits, int(counts[:found[0]].sum()) + 768, side="right") - 1
+    if byte < 0 or byte >= len(cycles):
+        return None
+    at = (int(cycles[byte]) - start) / FC
+    return at, (int(cycles[-1]) - start) / FC - at
+
+
+@cocotb.test()
+async def jitter_e1_near_nominal(dut):
+    """63 E1s at 1.5 to 6 ppm either side of nominal, each justifying first in the judged frames."""
+    active = active_e1s()
+    first = int(cocotb.plusargs.get("near_first", 276))
+    sources, starts = {}, {}
+    for i, e in enumerate(active):
+        sources[e], starts[e] = near_nominal(i, 67 * 10007 + e, first)
+    frames = int(cocotb.plusargs.get("jitter_frames", 430))
+    h, builder, paths = await e1_paths(dut, sources, frames, starts)
+
+    justified = 0
+    for e, (name, start, cycles, _, bits) in paths.items():
+        found = first_justification(builder.vc12s[e].counts, bits, cycles, start)
+        if found is None:
+            dut._log.info(f"{name}: no justification left the block")
+            continue
+        at, after = found
+        dut._log.info(f"{name}: first justification leaves {at:.1f} frames after the path start, {after:.0f} "
+                      "frames judged after it")
+        justified += at >= SETTLE_FRAMES and after >= JUDGED_FRAMES
+
+    missed, worst = judge_paths(dut, h, paths)
+    assert justified >= 48, (f"only {justified} E1s justified from {SETTLE_FRAMES} frames after the path start "
+                             f"with {JUDGED_FRAMES} frames judged after it")
     assert not missed, f"{len(missed)} E1s over {LIMIT_UI} UI p-p, worst {worst[1]:.3f} UI ({worst[0]})"
 
 

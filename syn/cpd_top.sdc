@@ -42,15 +42,41 @@ set in_min 40
 set out_max [expr {0.40 * $clk_period}]
 set out_min 0
 
+# A unit laid out alone faces flops of the block on the same clock tree, so its port delays are taken from
+# the clock pin of one of its own flops (the first by name) and follow the tree's insertion delay at each
+# corner. Taken from the clock port, every input path would need hold buffers for the whole insertion delay
+# (about 300 ps at BC and 500 ps at WC), and outputs would lose that much setup time. With ideal clocks,
+# before clock tree synthesis and in make synth, the two are the same.
+proc port_reference {clock} {
+  if {[current_design] eq "cpd_top"} {
+    return {}
+  }
+  set names {}
+  foreach pin [all_registers -edge_triggered -clock $clock -clock_pins] {
+    lappend names [get_full_name $pin]
+  }
+  if {[llength $names] == 0} {
+    return {}
+  }
+  return [list -reference_pin [get_pins [lindex [lsort $names] 0]]]
+}
+
+set references [dict create]
+foreach name $clocks {
+  dict set references $name [port_reference $name]
+}
+
 foreach port [all_inputs -no_clocks] {
   set clock [port_clock $port $clocks]
-  set_input_delay -max $in_max -clock $clock $port
-  set_input_delay -min $in_min -clock $clock $port
+  set reference [dict get $references $clock]
+  set_input_delay -max $in_max -clock $clock {*}$reference $port
+  set_input_delay -min $in_min -clock $clock {*}$reference $port
 }
 foreach port [all_outputs] {
   set clock [port_clock $port $clocks]
-  set_output_delay -max $out_max -clock $clock $port
-  set_output_delay -min $out_min -clock $clock $port
+  set reference [dict get $references $clock]
+  set_output_delay -max $out_max -clock $clock {*}$reference $port
+  set_output_delay -min $out_min -clock $clock {*}$reference $port
 }
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R [all_inputs -no_clocks]

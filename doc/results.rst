@@ -76,12 +76,14 @@ their cases, and these cases now run in ``make test-release``.
    * - Jitter
      - At most 0.25 UI peak-to-peak over any 32 frames without pointer activity, offsets up to 50 ppm, from
        256 frames after the path start
-     - 0.206 UI worst (E1 35 at +6.5 ppm), no E1 above 0.25 UI. Every 32-frame window from 256 frames after
+     - 0.169 UI worst (E1 4 at -43.5 ppm), no E1 above 0.25 UI. Every 32-frame window from 256 frames after
        each E1's first data byte to the end of the run (123 to 126 frames judged), the phase taken against
        the E1's own source clock with no fitted line. 63 E1s at -50 to +50 ppm dropped from a clean west line
-       on ``tx_clk`` with fixed pointers, copy B dead, ``DESYNC`` at its reset value 0x83C61000. Measured at
-       761ca0f
-     - ``jitter_e1`` (``make test``)
+       on ``tx_clk`` with fixed pointers, copy B dead, ``DESYNC`` at its reset value 0x83C61000. With 63 E1s
+       at 1.5 to 6 ppm either side of nominal whose first justification leaves 255 to 299 frames after the
+       path start (110 to 157 frames judged after it), 0.176 UI worst in each of the two runs. Measured at
+       365d5d6 and 1f4e1ce
+     - ``jitter_e1``, ``jitter_e1_near_nominal`` (``make test``)
    * - BIP and REI counts
      - Every B1, B2, B3 and V5 count and M1, G1 and V5 REI match the model frame for frame
      - B1, B2, B3, M1 and G1 REI equal the model for bursts of 1 to 6 errors. V5 BIP-2 equal at 63 of 63
@@ -242,11 +244,11 @@ rows on slips, C bits and counters on the RTL of this tree. The cases marked rel
    * - Jitter
      - 0.25 UI peak-to-peak over any 32 frames without pointer activity, tributaries up to 20 ppm, from 256
        frames after the path start
-     - Not met by the E3 at +2.2 ppm (0.277 UI). E3 0.115, 0.237, 0.000, 0.277 and 0.104 UI and DS3 0.075,
-       0.081, 0.000, 0.081 and 0.072 UI at -20, -2.4, 0, +2.2 and +20 ppm. Every 32-frame window from 256
-       frames after the group's first data byte to the end of the run (124 frames judged), the phase taken
-       against the tributary's own source clock with no fitted line. Both groups dropped from clean TU-3s on a
-       west line on ``tx_clk``, copy B dead, ``DESYNC`` at its reset value 0x83C61000. Measured at 761ca0f
+     - E3 0.091, 0.117, 0.000, 0.112 and 0.088 UI and DS3 0.069, 0.070, 0.000, 0.071 and 0.071 UI at -20,
+       -2.4, 0, +2.2 and +20 ppm. Every 32-frame window from 256 frames after the group's first data byte to
+       the end of the run (124 frames judged), the phase taken against the tributary's own source clock with
+       no fitted line. Both groups dropped from clean TU-3s on a west line on ``tx_clk``, copy B dead,
+       ``DESYNC`` at its reset value 0x83C61000. Measured at 365d5d6
      - ``jitter_groups`` (``make test``)
    * - Protection
      - The group's selector moves within 1 frame of the defect and the tributary resumes within 8 frames
@@ -1247,17 +1249,8 @@ built, or a weakness found by a test, a review or reasoning.
        fail is still sent in the first M1 after it, because the count belongs to a frame received before the
        fail.
    * - Jitter
-     - Missed target. From 256 frames after a path start, at the reset loop settings and with no pointer
-       activity, the E3 at +2.2 ppm moves 0.277 UI peak-to-peak over 32 frames (``jitter_groups``). Its first
-       justification falls at the end of the 52-frame group acquisition and the next about 100 frames later,
-       so the tracking gains take about 300 frames to find its rate. On the model's group loop with the path
-       started together with the tributary, the E3 at -3.2 and +3.2 ppm moves 0.262 and 0.252 UI
-       (``test_group_loop_settles_within_256_frames_of_the_path_start``). The E3 of the unit bench at -20 ppm,
-       whose mapper holds the nominal rate for about 45 frames after its start, moves 0.265 UI
-       (``test_desync_c3_e3_reset_settings``). These cases are strict expected failures. A tributary offset
-       that the input shows only some time after the path start is acquired by the tracking gains alone. The
-       DS3 and every E1 meet the target. ``tu3_jitter`` sets ``DESYNC`` to 0x32C67800 rather than its reset
-       value and judges only from frame 130, so it does not measure the target.
+     - ``tu3_jitter`` sets ``DESYNC`` to 0x32C67800 rather than its reset value and judges only from frame
+       130, so it does not measure the target.
    * - Desynchronizer
      - Leak rates other than the fastest are checked against the model's leak steps, with the RTL equal to the
        model stamp for stamp, and not by phase against the source, and full absorption is run only at the

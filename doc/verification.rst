@@ -251,19 +251,26 @@ than 96 frames fails.
      - 63 E1s at -50 to +50 ppm dropped from a clean west line on ``tx_clk`` with fixed AU-4 and TU-12
        pointers, copy B dead and ``DESYNC`` at its reset value, run for 400 frames. Every E1 bit once and in
        order, and the phase within 0.25 UI peak-to-peak over every judged window
+   * - ``jitter_e1_near_nominal``
+     - 1
+     - The setting of ``jitter_e1`` with 63 E1s at 1.5 to 6 ppm, alternately slow and fast, whose upstream
+       mappers start so far into their justification pattern that each E1's first justification leaves 255
+       to 299 frames after its path start (two runs, 8 frames apart), for 430 frames. At least 48 E1s must
+       justify from 256 frames after the path start with at least 96 frames judged after it, every bit once
+       and in order, and the phase within 0.25 UI peak-to-peak over every judged window
    * - ``jitter_groups``
      - 1
      - An E3 and a DS3 group beside 21 E1s, dropped from clean TU-3s at -20, -2.4, 0, +2.2 and +20 ppm on the
        same line with the same settings, run for 380 frames after the commit. At -2.4 and +2.2 ppm the first
-       E3 justification falls at the end of the group acquisition, and the model's group loop, started some
-       frames into the tributary as here, settles later there than at any other offset within 5 ppm of
-       nominal. Every bit once and in order, the egress rule on every byte, and the phase within 0.25 UI
-       peak-to-peak over every judged window
-   * - ``test_model_loop_jitter_e1``, ``test_model_loop_jitter_groups``
+       E3 justification falls near the end of the fast stage of the group acquisition. Every bit once and in
+       order, the egress rule on every byte, and the phase within 0.25 UI peak-to-peak over every judged window
+   * - ``test_model_loop_jitter_e1``, ``test_model_loop_jitter_e1_near_nominal``,
+       ``test_model_loop_jitter_groups``
      - none
-     - The same rule on the model's E1 loop alone at 21 offsets from -50 to +50 ppm (400 frames), and on its
-       group loop for an E3 and a DS3 at -20, -2.4, 0, +2.2 and +20 ppm (380 frames), both at the reset loop
-       settings. The model's paths start with their tributaries, not some frames into them as at the top level
+     - The same rule on the model's E1 loop alone at 21 offsets from -50 to +50 ppm (400 frames), on 21 E1s
+       of ``jitter_e1_near_nominal`` each justifying in the judged frames (420 frames), and on its group loop
+       for an E3 and a DS3 at -20, -2.4, 0, +2.2 and +20 ppm (380 frames), all at the reset loop settings. The
+       model's paths start with their tributaries, not some frames into them as at the top level
    * - ``test_phase_measure_on_model_stamps``
      - none
      - The phase rule on ideal model stamps (within 1/16 UI), on stamps with a 0.3 UI step at frame 300

@@ -616,9 +616,9 @@ class ModelLine:
 def test_desync_c3_credits_against_the_model():
     """A TU-3 increment from 764 to 0, a decrement from 0 to 764 and an AU-4 decrement, stamp for stamp and byte
     for byte against the model's drop chains, which see the same beats."""
-    # an acquisition a little longer than the group's own, so that tracking starts before the end
-    frames, tu_at, au_at, start = 60, 14, 24, 30
-    settings = dict(LOOP_CFG, acq_frames=56)
+    # an acquisition a little longer than the group's own, so that every gear and tracking run before the end
+    frames, tu_at, au_at, start = 192, 14, 24, 30
+    settings = dict(LOOP_CFG, acq_frames=184)
     cfg = DesyncConfig(**settings)
     cases = [("E3", 764, "inc"), ("DS3", 0, "dec"), ("DS3", 300, None)]
     chains = []

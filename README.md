@@ -63,11 +63,11 @@ and commit.
 | Framing | Within 4 frames at any bit offset | 1.96 to 2.09 frames with a false A1/A2 word one bit off (STM-16: 2.00 to 2.11) |
 | MSP and SNCP | Move within 1 frame, tributaries clean within 8 | MSP moved in 0.99 frames with E1s clean within 6.53, SNCP in 0.02 with E1s clean in 0.05 |
 | E1 pointer leak | Steps of at most 1/8 UI, absorbed within 64 frames | Step 0.125 UI, within 0.18 UI of the final phase after 64 frames |
-| E1 jitter | 0.25 UI peak-to-peak over any 32 frames, from 256 frames after the path start | 0.206 UI worst over every 32-frame window, 63 E1s at -50 to +50 ppm, reset loop settings, `make test` (`jitter_e1`) |
+| E1 jitter | 0.25 UI peak-to-peak over any 32 frames, from 256 frames after the path start | 0.169 UI worst over every 32-frame window, 63 E1s at -50 to +50 ppm, and 0.176 UI with 63 E1s at 1.5 to 6 ppm either side of nominal justifying in the judged frames, reset loop settings, `make test` (`jitter_e1`, `jitter_e1_near_nominal`) |
 | BIP and REI | Equal to the model frame for frame | Equal for E1s and VC-3s, across MSP and SNCP switches |
 | Bit integrity | Every bit once and in order | 63 E1s at -50 to +50 ppm, and an E3 and a DS3 beside 21 E1s at -20, 0 and +20 ppm and at STM-16 |
 | E3 and DS3 leak | Steps of at most 1/8 UI, absorbed within 64 frames | Within 0.044 UI of the predicted move, also at AU-4 pointer 562 and with an AU-4 adjustment in the same frame |
-| E3 and DS3 jitter | 0.25 UI peak-to-peak over any 32 frames, from 256 frames after the path start | Not met by the E3 at +2.2 ppm (0.277 UI). E3 up to 0.237 UI and DS3 up to 0.081 UI at -20, -2.4, 0 and +20 ppm, over every 32-frame window, reset loop settings, `make test` (`jitter_groups`) |
+| E3 and DS3 jitter | 0.25 UI peak-to-peak over any 32 frames, from 256 frames after the path start | E3 up to 0.117 UI and DS3 up to 0.071 UI at -20, -2.4, 0, +2.2 and +20 ppm, over every 32-frame window, reset loop settings, `make test` (`jitter_groups`) |
 | Synthesis | 311.04 MHz at WC and BC, STM-16 | Met, `tx_clk` +503.5 ps at WC, hold +3.2 ps at BC, 381,850 cells (release 323,602), `make synth` at dfdbcb0 |
 
 ## Build and test
@@ -105,8 +105,8 @@ The E3 and DS3 modes are in `cpd_top`, and their cases in `make test` and `make 
 the expected failures listed in `doc/results.rst`. At STM-16 their per-TUG-3 and per-group state is held in
 RAM, and `make cells` counts 18.9% more cells than the release.
 
-Measured from 256 frames after a path start, every E1 and the DS3 meet the jitter target, and the E3 misses
-it at +2.2 ppm (0.277 UI), where its first justification falls at the end of the group acquisition.
+Measured from 256 frames after a path start, every E1, E3 and DS3 of the jitter cases meets the jitter
+target, including E1s and an E3 a few ppm from nominal whose justifications are rare.
 
 `make pnr` checks recovery and removal as well as setup and hold. It meets every target on this tree's RTL of
 `cpd_vc4_xc`, `cpd_tx_soh`, `cpd_ho_pohmon`, `cpd_hopp`, `cpd_rx_soh`, `cpd_cfg_cdc` and the line status

@@ -51,9 +51,10 @@ their cases, and these cases now run in ``make test-release``.
    * - SNCP hand-over
      - Steps of at most 1/8 UI, at most 8 UI in all, 0.25 UI peak-to-peak over 32 frames from 64 frames
        after the switch
-     - Largest step 0.125 UI, largest movement 0.688 UI, worst settled 0.233 UI over 24 hand-overs (both
+     - Largest step 0.062 UI, largest movement 0.834 UI, worst settled 0.131 UI over 24 hand-overs (both
        directions, copies at the peak and trough of their fill ripple, with and without data next to the V
-       bytes, -50, 0 and +50 ppm). 0.063, 0.873 and 0.248 UI in the desynchronizer's bench
+       bytes, -50, 0 and +50 ppm). 0.063, 0.702 and 0.216 UI in the desynchronizer's bench. Measured at
+       6a5a808
      - ``sncp_handover_phase``, ``test_desync.py``
    * - Hold-off and wait-to-restore
      - Hold-off up to 10 s, wait-to-restore up to 12 minutes
@@ -66,8 +67,8 @@ their cases, and these cases now run in ``make test-release``.
        ``test_msp_wtr.py``
    * - Pointer leak
      - Steps of at most 1/8 UI, absorbed within 64 frames
-     - Largest step 0.125 UI. Within 0.17 UI of the final phase 66 frames after the adjustment (top level),
-       within 0.18 UI after 64 frames (unit bench). At ``leak_rate`` 0 to 7 one 1/16 UI leak step every
+     - Largest step 0.125 UI. Within 0.106 UI of the model's move 66 frames after the adjustment (top level),
+       within 0.219 UI of the predicted phase after 64 frames (unit bench), measured at 6a5a808. At ``leak_rate`` 0 to 7 one 1/16 UI leak step every
        0.985, 2.02, 3.99, 8.04, 16.02, 31.99, 64.00 and 128.02 half frames in the model, whose stamps the RTL
        equals, against 2^leak_rate, so one adjustment is absorbed in 57.6 to 7,489 frames. One store
        overflow from repeated decrements: one counted slip, 96 bits skipped, none repeated
@@ -1258,7 +1259,7 @@ built, or a weakness found by a test, a review or reasoning.
        peak-to-peak from frame 240 with the reset loop settings, and 0.184 UI with the bench's own acquisition
        settings, on the E1 loop before its entry capture. The reset-settings figure has not been measured on
        the current loop. After an SNCP hand-over a residue under 1 UI is left to the loop, which leaves the settled
-       jitter at +50 ppm between 0.19 and 0.25 UI (0.233 UI worst at the top level).
+       jitter at +50 ppm up to 0.216 UI in the desynchronizer's bench (0.131 UI worst at the top level).
    * - Mapper
      - An E1 that stops abruptly can cost one counted slip. An upstream that offers a byte one visit later
        than the specification allows leaves about 33 bits of margin from empty (estimate, not measured).

@@ -62,7 +62,7 @@ and commit.
 |---|---|---|
 | Framing | Within 4 frames at any bit offset | 1.96 to 2.09 frames with a false A1/A2 word one bit off (STM-16: 2.00 to 2.11) |
 | MSP and SNCP | Move within 1 frame, tributaries clean within 8 | MSP moved in 0.99 frames with E1s clean within 6.53, SNCP in 0.02 with E1s clean in 0.05 |
-| E1 pointer leak | Steps of at most 1/8 UI, absorbed within 64 frames | Step 0.125 UI, within 0.18 UI of the final phase after 64 frames |
+| E1 pointer leak | Steps of at most 1/8 UI, absorbed within 64 frames | Step 0.125 UI, within 0.106 UI of the model's move 66 frames after the adjustment (`pointer_leak`) and within 0.219 UI after 64 frames in the unit bench |
 | E1 jitter | 0.25 UI peak-to-peak over any 32 frames, from 256 frames after the path start | 0.169 UI worst over every 32-frame window, 63 E1s at -50 to +50 ppm, and 0.176 UI with 63 E1s at 1.5 to 6 ppm either side of nominal justifying in the judged frames, reset loop settings, `make test` (`jitter_e1`, `jitter_e1_near_nominal`) |
 | BIP and REI | Equal to the model frame for frame | Equal for E1s and VC-3s, across MSP and SNCP switches |
 | Bit integrity | Every bit once and in order | 63 E1s at -50 to +50 ppm, and an E3 and a DS3 beside 21 E1s at -20, 0 and +20 ppm and at STM-16 |

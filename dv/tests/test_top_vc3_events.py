@@ -13,7 +13,7 @@ from vc3_sim import check_in_order
 
 CASES = [
     ("tu3_pointer_events", 200),
-    ("tu3_burst_slip", 230),
+    ("tu3_burst_slip", 358),
     ("tu3_leak", 300),
     ("tu3_jitter", 260),
     ("sncp_tu3_defects", 130),

@@ -27,9 +27,10 @@ from vc3_sim import (  # noqa: E402
 # the nine DS3 rows in turn. Each group then gets one majority flip, on the C bits of S2 of the second E3
 # subframe and of the S of DS3 row 2. Whether that S carried data is read from the line by the model.
 MINORITY_FRAMES = 9
-# the majority flips fall after the group loop's 52-frame acquisition at the reset settings, as the
-# model's do
-MAJORITY_AT = {0: 60, 1: 66}
+# the majority flips fall after the group loop's 180-frame acquisition at the reset settings, as the
+# model's do, so both loops answer them with the tracking gains
+MAJORITY_AT = {0: 188, 1: 194}
+MODEL_FIRST_VC3 = 198
 MAJORITY_OPPORTUNITY = {0: 3, 1: 2}
 AFTER_FRAMES = 72
 REFERENCE_FRAMES = 16
@@ -179,17 +180,17 @@ def model_move(name, group, opportunity, data, flips, frames):
     """Phase move in UI of the model loop's egress after the flips turn one decision over, against cycles from
     the egress of the byte that holds the event bit.
 
-    The model line carries its own stream, so the flips go into the first VC-3 from number 70 with an
+    The model line carries its own stream, so the flips go into the first VC-3 from number 198 with an
     opportunity that is data exactly where the block's was, on the same ranks of that opportunity's C bits.
     """
     mapping = MAPPINGS[name]
     probe = FlippedChain(name, E1Source(7, 0.0), k=group, group=group)
     probe.send(frames)
     ranks = [int(np.nonzero(control_bits(mapping, opportunity) == bit)[0][0]) for bit in flips]
-    choices = [(v, j) for v in range(70, frames - AFTER_FRAMES)
+    choices = [(v, j) for v in range(MODEL_FIRST_VC3, frames - AFTER_FRAMES)
                for j in sorted(range(mapping.opportunities), key=lambda j: j != opportunity)
                if probe.vc3_decisions(v)[j] == data]
-    assert choices, f"model {name}: no opportunity {'data' if data else 'stuff'} from VC-3 70"
+    assert choices, f"model {name}: no opportunity {'data' if data else 'stuff'} from VC-3 {MODEL_FIRST_VC3}"
     number, opportunity = choices[0]
     chosen = control_bits(mapping, opportunity)[ranks]
     masks = [(row * VC3_COLS + 1 + col, mask) for row, col, mask in map(place, chosen)]

@@ -381,13 +381,13 @@ async def tu3_pointer_events(dut):
 BURST_KINDS = {0: "inc", 1: "dec"}
 BURST_ADJUSTMENTS = 64
 BURST_FRAMES = 2 * BURST_ADJUSTMENTS
-# the burst starts after the group loop's 52-frame acquisition at the reset settings, so the slip falls in
+# the burst starts after the group loop's 180-frame acquisition at the reset settings, so the slip falls in
 # tracking on the block and on the model alike
-BURST_SETTLE = 60
+BURST_SETTLE = 188
 BURST_TAIL = 8
 # frame of the model's first adjustment and slot of its first pass, so that the passes sample the beats at
 # several phases
-BURST_PHASES = ((60, 0), (63, 17), (66, 33), (69, 50))
+BURST_PHASES = ((188, 0), (191, 17), (194, 33), (197, 50))
 RESET_LOOP = DesyncConfig()
 
 
@@ -517,8 +517,10 @@ async def tu3_burst_slip(dut):
         avail = [(c, w >> 8 & 0xFF, w & 1, w >> 1 & 1) for c, w in loops[g]]
         held = [a for c, a, x, _ in avail if c < found[0] - ROTATION and not x]
         assert held and all(AVAIL_MIN <= a <= AVAIL_MAX for a in held), f"{where}: avail {held} before the slip"
+        # read once a frame, avail swings by two bytes between frames with and without an adjustment, and by
+        # up to two more with the pass's place in the row pattern, so the last read can lie six bytes short
         edge = held[-1] - AVAIL_MIN if kind == "inc" else AVAIL_MAX - held[-1]
-        if edge > 4:
+        if edge > 6:
             faults.append(f"{where}: avail {held[-1]} in the last read before the slip, not at its bound")
         last = [w for c, *w in avail if c < found[0] - ROTATION][-1]
         after = [w for c, *w in avail if c > found[0] + FC // 4][0]

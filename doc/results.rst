@@ -289,6 +289,16 @@ into two files and documents. The eight-core row at bc7e0f8 is the landing run o
      - Commit
      - Time
      - Outcome
+   * - Four cores (``taskset -c 0-3``, ``JOBS=4``), with the lower tracking gains, the geared group
+       acquisition and the near-nominal E1 cases, beside a layout and other test runs on the other cores
+     - 1f4e1ce
+     - not finished: the test stage took 58.0 min, and the mutants had not ended when the session's time ran
+       out
+     - 567 passed tests, 2 expected failures and 3 failures: ``test_cbit_errors``, ``tu3_burst_slip`` and
+       ``test_burst_slip_on_the_model``, whose events fell inside the longer group acquisition. They were
+       moved after it at ef69362 and pass there, run alone. The proof ``cfg_cdc`` prove reached its
+       600 s limit on the loaded machine (172 to 373 s before). Coverage was not reported, and no two-core
+       run of this tree has been made
    * - Two cores (``taskset -c 0,1``, ``JOBS=2``), with the jitter cases from 256 frames and the two
        crossing proofs
      - c3212b8
@@ -913,7 +923,9 @@ flops, so ``make pnr`` lays out one unit at a time. ``cpd_host``, ``cpd_mapper``
 
 ``make pnr`` checks recovery and removal at WC and BC beside setup and hold, and the reset port of a unit
 laid out alone is timed like any other input. The units below were laid out on this tree's RTL with that
-check. Each has every net routed, no router DRC violation and no negative setup, hold, recovery or removal
+check, before the port delays of a unit laid out alone were taken from its own clock tree. Their input
+hold and output setup checks were therefore stricter, and their input setup checks looser, by the clock
+tree's insertion delay than with the constraints of this tree. Each has every net routed, no router DRC violation and no negative setup, hold, recovery or removal
 slack at WC and BC. Each slack is the worst over the unit's clocks (setup includes the clock crossings), and
 the cell count includes fill and tap cells. The RTL of each unit is the same at its commit as in this tree.
 
@@ -989,11 +1001,17 @@ once its reset port was timed, which the new layout repairs with delay buffers o
 
 Two units on this tree's RTL missed the layout targets:
 
-* ``cpd_desync`` (ac6f6cd, before the last change of its group acquisition). With ``PNR_TILE_BITS=1024`` the
-  flow stops in clock tree synthesis, because the hold repair reaches its buffer limit after 11,388 buffers
-  with -153.3 ps left. Hold failed at 8,409 endpoints before the repair, -620.1 ps at worst, on the read
-  addresses of the tiles of the destuffer's published RAM. Its two earlier runs without tiles, on the E3 and
-  DS3 RTL, were killed for lack of memory in detailed routing at 22.9 GB and 24.3 GB.
+* ``cpd_desync`` (6c7ef48, the RTL of this tree) has no finished layout. With ``PNR_TILE_BITS=1024`` and the
+  port delays of a unit laid out alone taken from its own clock tree (``syn/README.rst``), synthesis gave
+  43,897 cells and 19 tiles. Clock tree synthesis repaired hold at 946 endpoints with 3,496 buffers (hold
+  +20.0 ps, setup +52.1 ps, 4 slew violations), and global routing had no overflow (59,856 cells, hold
+  +20.8 ps, setup +5.1 ps at WC, estimated). Detailed routing was still in its pin access step when the
+  session's time ran out, so there are no routed figures, and recovery and removal were not reached. A run
+  of the RTL before the loop change reached 12.5 GB 9 minutes into detailed routing and was stopped. An
+  earlier run (ac6f6cd) with the port delays taken from the clock port stopped in clock tree synthesis,
+  because the hold repair reached its buffer limit after 11,388 buffers. The port delays then put the
+  tree's whole insertion delay (about 300 ps at BC and 500 ps at WC) into the hold requirement of every
+  input, which was the cause.
 * ``cpd_vc12_xc`` (81bdb34). The run with ``PNR_TILE_BITS=1024`` was killed by the kernel for lack of memory
   in detailed routing, beside three other layouts. Its best figure is the run at 35a2ca8 below, with hold
   -1.7 ps at BC and recovery and removal unchecked.

@@ -93,8 +93,9 @@ CI runs `.ci/run`: lint and elaboration, then `make test` with coverage, with th
 it. `make synth`, `make pnr` and `make gates` need the OpenROAD flow in `$FLOW_HOME` and run outside CI.
 A clean-clone `.ci/run` on two cores (`taskset -c 0,1`, `JOBS=2`, empty `HOME`) at commit c3212b8 took
 110.8 minutes, which misses the 75 minutes aimed at (559 tests passed and 10 expected failures in 95.7
-minutes, 99.8% of lines, 99.1% of branches, all 85 cover points, 37 mutants killed, 2 proved and 1 waived, every formal task passed).
-A second two-core run shared the machine for its first 82 minutes. `doc/results.rst` gives the other runs.
+minutes, 99.8% of lines, 99.1% of branches, all 85 cover points, 37 mutants killed, 2 proved and 1 waived,
+every formal task passed). A second two-core run shared the machine for its first 82 minutes. The present
+tree adds about 6 CPU minutes of jitter, C-bit and slip cases and has not been run on two cores. `doc/results.rst` gives the other runs.
 
 ## Status
 
@@ -110,8 +111,10 @@ target, including E1s and an E3 a few ppm from nominal whose justifications are 
 
 `make pnr` checks recovery and removal as well as setup and hold. It meets every target on this tree's RTL of
 `cpd_vc4_xc`, `cpd_tx_soh`, `cpd_ho_pohmon`, `cpd_hopp`, `cpd_rx_soh`, `cpd_cfg_cdc` and the line status
-crossing `cpd_line_sts_cdc`. `cpd_desync`, `cpd_vc12_xc` and `cpd_lo_rx` have no layout on this tree's RTL,
-and the other units keep layouts made before recovery and removal were checked. `make synth` has not been run on this tree's RTL.
+crossing `cpd_line_sts_cdc`, laid out before the port delays of a unit laid out alone followed its own clock
+tree. `cpd_desync`, `cpd_vc12_xc` and `cpd_lo_rx` have no layout on this tree's RTL (the run of `cpd_desync`
+passed clock tree synthesis and global routing and did not finish detailed routing), and the other units
+keep layouts made before recovery and removal were checked. `make synth` has not been run on this tree's RTL.
 The modes are therefore not yet a release. The known issues of `doc/results.rst` list what is left.
 
 ## Repository

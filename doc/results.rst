@@ -292,13 +292,14 @@ into two files and documents. The eight-core row at bc7e0f8 is the landing run o
    * - Four cores (``taskset -c 0-3``, ``JOBS=4``), with the lower tracking gains, the geared group
        acquisition and the near-nominal E1 cases, beside a layout and other test runs on the other cores
      - 1f4e1ce
-     - not finished: the test stage took 58.0 min, and the mutants had not ended when the session's time ran
-       out
-     - 567 passed tests, 2 expected failures and 3 failures: ``test_cbit_errors``, ``tu3_burst_slip`` and
-       ``test_burst_slip_on_the_model``, whose events fell inside the longer group acquisition. They were
-       moved after it at ef69362 and pass there, run alone. The proof ``cfg_cdc`` prove reached its
-       600 s limit on the loaded machine (172 to 373 s before). Coverage was not reported, and no two-core
-       run of this tree has been made
+     - 67.6 min, failed
+     - 567 passed tests, 2 expected failures and 3 failures (the test stage took 58.0 min):
+       ``test_cbit_errors``, ``tu3_burst_slip`` and ``test_burst_slip_on_the_model``, whose events fell
+       inside the longer group acquisition. They were moved after it at ef69362 and pass there, run alone.
+       Without the burst's slip ``cp_slip_group`` was not hit (84 of 85 cover points). Lines 99.8% (3,998 of
+       4,006), branches 99.0% (2,375 of 2,398), 37 of 40 mutants killed, 2 proved equivalent and 1 waived.
+       The ``cfg_cdc`` prove task reached its 600 s limit on the loaded machine (172 to 373 s in earlier
+       runs), and every other formal task passed. No two-core run of this tree has been made
    * - Two cores (``taskset -c 0,1``, ``JOBS=2``), with the jitter cases from 256 frames and the two
        crossing proofs
      - c3212b8

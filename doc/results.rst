@@ -1006,8 +1006,9 @@ Two units on this tree's RTL missed the layout targets:
   port delays of a unit laid out alone taken from its own clock tree (``syn/README.rst``), synthesis gave
   43,897 cells and 19 tiles. Clock tree synthesis repaired hold at 946 endpoints with 3,496 buffers (hold
   +20.0 ps, setup +52.1 ps, 4 slew violations), and global routing had no overflow (59,856 cells, hold
-  +20.8 ps, setup +5.1 ps at WC, estimated). Detailed routing was still in its pin access step when the
-  session's time ran out, so there are no routed figures, and recovery and removal were not reached. A run
+  +20.8 ps, setup +5.1 ps at WC, estimated). Detailed routing had started its first pass when the run was
+  stopped at the end of the session, so there are no routed figures, and recovery and removal were not
+  reached. A run
   of the RTL before the loop change reached 12.5 GB 9 minutes into detailed routing and was stopped. An
   earlier run (ac6f6cd) with the port delays taken from the clock port stopped in clock tree synthesis,
   because the hold repair reached its buffer limit after 11,388 buffers. The port delays then put the
